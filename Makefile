@@ -1,0 +1,33 @@
+# Lippe-IFP build and test entry points
+SHELL := /bin/bash
+ROOT := $(CURDIR)
+BUILD_DIR ?= $(ROOT)/build
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+
+VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O3 -CFLAGS -O2 -j $(JOBS)
+SIM_ARGS := +verilator+rand+reset+2
+
+UNIT_TESTS :=
+
+.PHONY: all lint test elab mutants synth pnr model clean
+all: lint test elab
+
+include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/model/unit.mk
+-include dv/top/top.mk
+-include syn/syn.mk
+-include tools/mutants.mk
+
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module lip_top -f rtl/rd.f -GBUILD=0 syn/lint_waivers.vlt
+	slang --top lip_top -f rtl/rd.f -G BUILD=0 --quiet
+
+elab:
+	bash syn/elab.sh rd
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD_DIR)

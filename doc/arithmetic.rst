@@ -1,0 +1,416 @@
+Arithmetic
+==========
+
+Every datapath value in Lippe-IFP is IEEE 754 binary32, and every result is
+specified to the bit so that the C reference model reproduces the memory image
+of each pass exactly. This page gives the operators, the FFT, the tables and
+the phase path in that detail. Fixed-point formats are written Qm.f, with m
+integer bits (including the sign for signed formats) and f fraction bits.
+
+Binary32 operators
+------------------
+
+The adder and the multiplier round to nearest, ties to even, and there is no
+fused multiply-add. Subnormals never appear.
+
+* A subnormal input is read as zero of the same sign.
+* The exact result is rounded to a 24-bit significand as if the exponent range
+  were unbounded. A rounded magnitude below 2^-126 becomes zero with the sign of
+  the exact result, and a rounded magnitude of 2^128 or more becomes infinity of
+  that sign.
+* An exact zero sum is +0, except that (-0) + (-0) is -0.
+* Any NaN input, infinity minus infinity, and zero times infinity give the
+  quiet NaN 0x7FC00000.
+* Subtraction negates the second operand (flips its sign bit) and adds.
+
+For the adder, a sum below 2^-126 is always exact, so only its flush matters.
+For the multiplier, a product just below 2^-126 can round up to 2^-126 and is
+then kept.
+
+Conversions and exact operations
+--------------------------------
+
+* A raw sample is one 32-bit word with I in bits 15:0 and Q in bits 31:16, both
+  two's complement. It converts exactly to the complex value (I, Q).
+* Negation, conjugation (negate the imaginary part) and multiplication by -j or
+  +j only move words and flip sign bits, also for zeros, infinities and NaNs.
+  Multiplication by -j maps (re, im) to (im, -re), and by +j to (-im, re).
+* Scaling by 2^-n, used by the inverse FFT, subtracts n from the exponent field.
+  Zeros, infinities and NaNs are passed unchanged, and a result whose exponent
+  field would be 0 or less becomes zero of the same sign.
+
+Complex multiply
+----------------
+
+For a data value x = a + jb and a coefficient w = c + jd, the product is
+
+.. code-block:: text
+
+   re = (a*c) - (b*d)
+   im = (a*d) + (b*c)
+
+with each product rounded, then the sum or difference rounded. A real
+coefficient w (a window value) scales both parts, re = w*a and im = w*b, each
+rounded once.
+
+Twiddle table
+-------------
+
+The table holds the 16,384 pairs ``c[k] = RN(cos(2*pi*k/16384))`` and
+``s[k] = RN(sin(2*pi*k/16384))``, where RN is correct rounding to binary32 with
+ties to even. The generator computes them with 60 decimal digits, so every
+entry is correctly rounded, and the values at multiples of pi/2 are exact
+zeros and ones. Because the rounding is correct, the quarter-wave symmetries
+(for example ``c[4096 - k] = s[k]``) hold exactly, so hardware may store one
+quadrant.
+
+The forward twiddle W_N^e is ``(c[k], -s[k])`` and the inverse twiddle is
+``(c[k], s[k])``, with ``k = e * (16384 / N) mod 16384``.
+
+FFT
+---
+
+An N-point line, N = 2^n with n from 8 to 14, is transformed in place in an
+array x[0..N-1] that starts in natural input order. There are n stages
+s = 0 .. n-1. Stage s has half-span h = 2^m with m = n-1-s, and pairs every
+index i that has bit m clear with i + h.
+
+Stage type:
+
+* If n is odd, stage 0 is a plain radix-2 stage (R2).
+* Otherwise a stage with odd m is a BF2I stage, and a stage with even m is a
+  BF2II stage.
+
+Butterfly, for every pair (i, i+h):
+
+.. code-block:: text
+
+   a = x[i]
+   b = x[i+h]
+   if BF2II and (i & 2h) != 0:
+       b = -j * b          (inverse FFT: +j * b)
+   x[i]   = a + b          (each part rounded)
+   x[i+h] = a - b
+
+Twiddle multiply after the stage, applied to every element of the array:
+
+* After an R2 stage: ``x[i] = cmul(x[i], W_N^e)`` with ``e = i & (h-1)`` when
+  bit m of i is set, and e = 0 otherwise.
+* After a BF2II stage with m >= 2: let M = 4h, p = i & (M-1),
+  k1 = bit (m+1) of p, k2 = bit m of p and q = p & (h-1). Then
+  ``x[i] = cmul(x[i], W_M^e)`` with ``e = q * (k1 + 2*k2)``. W_M^e is W_N with
+  index ``e * (16384 / M)``.
+* No multiply follows a BF2I stage or the final stage.
+
+The multiply by W^0 = (1, 0) is performed like any other. It is exact on
+finite values, but it can turn -0 into +0, and the model does the same.
+
+After the last stage, x[i] holds output bin bitrev_n(i), where bitrev_n
+reverses the low n bits. Output is in natural order, X[k] = x[bitrev_n(k)].
+For the inverse FFT both parts of every output are then scaled by 2^-n.
+
+This ordering is the radix-2^2 decimation-in-frequency decomposition of the
+single-path delay feedback pipeline. The odd sizes (512, 2,048, 8,192) begin
+with one radix-2 stage, which keeps every later stage of the pipeline in the
+same position for every size.
+
+Accuracy bounds:
+
+* A 16,384-point forward FFT reaches at least 120 dB SQNR against the float64
+  FFT of the same input with the same algorithm.
+* A forward FFT followed by an inverse FFT returns the input with at least
+  120 dB SQNR at every size.
+
+SQNR is ``10*log10(sum |ref|^2 / sum |x - ref|^2)`` over all samples.
+
+Range reference
+---------------
+
+Pass R builds the reference line of N_r samples. Samples 0 to N_c - 1 are the
+chirp (or the replica), and the rest are zero. A generated chirp sample is the
+phasor of the chirp phase multiplied by the window table entry of the same
+index, both parts rounded once. A replica is used as stored. The spectrum store
+receives the conjugate of the forward FFT of that line.
+
+Pass A multiplies bin k of each range line's forward FFT by store entry k with
+the complex multiply above (the data is x, the store entry is w). The inverse
+FFT of the product gives the range-compressed line, whose cells 0 to
+N_r - N_c - 1 are valid.
+
+Phase path
+----------
+
+Every phase in the phase path is an exact integer. A phase is held modulo one
+cycle as an unsigned 64-bit fraction (Q0.64), because the phasor depends only
+on the fraction. Its top 32 bits are the Q32.32 phase of the sincos input with
+the integer part dropped. Sums and products of phases are taken modulo 2^64,
+and a product is truncated (floor) to the 2^-64 grid before it is reduced.
+Nothing along a line is rounded, so a recurrence gives exactly the closed form
+at every sample, also on a 16,384-sample line.
+
+Geometry words
+^^^^^^^^^^^^^^
+
+Firmware writes the scalar geometry of a job into ``JOB_GEO0`` to
+``JOB_GEO15``. A 64-bit value takes two words, the low word first. Unsigned
+values are written Q.f below, with f fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Name
+     - Format
+     - Value
+   * - 0, 1
+     - CHIRP_A
+     - signed 64-bit, 64 fraction bits
+     - a = K_r / (2 f_s^2), cycles per sample^2
+   * - 2
+     - BETA
+     - Q0.32
+     - beta = lambda * PRF / (2 V)
+   * - 3
+     - DC_FRAC
+     - signed 32-bit, 32 fraction bits
+     - nu_c, centroid in units of PRF after the ambiguity is removed,
+       in [-1/2, 1/2)
+   * - 4
+     - DC_AMBIG
+     - bits 7:0, signed
+     - m, ambiguity number, f_dc = (m + nu_c) * PRF
+   * - 5, 6
+     - PHASE0
+     - Q32.32
+     - 2 R_0 / lambda, cycles, with R_0 the slant range of range cell 0
+   * - 7, 8
+     - PHASE1
+     - Q32.32
+     - 2 dr / lambda, cycles per range cell
+   * - 9, 10
+     - CELL0
+     - Q32.32
+     - R_0 / dr, cells, below 2^31
+   * - 11 to 15
+     - reserved
+     -
+     - written 0
+
+Here K_r is the range chirp rate (negative for a down-chirp), f_s the range
+sampling rate, lambda the wavelength, V the effective velocity and dr the range
+cell spacing. CHIRP_A holds half the second difference of the chirp phase, so
+that every start value of the chirp recurrence is an integer multiple of it.
+Firmware must keep x below 3/4 for every Doppler bin of the job (x is defined
+under Geometry engine).
+
+Range chirp
+^^^^^^^^^^^
+
+The phase of chirp sample n, for n from 0 to N_c - 1, is
+
+.. code-block:: text
+
+   phi(n) = a * (n - N_c/2)^2   mod 1
+
+which is centred on the chirp midpoint. With A the CHIRP_A word (two's
+complement, so A = a * 2^64), the hardware runs the recurrence
+
+.. code-block:: text
+
+   phase(0) = A * (N_c^2 / 4)   mod 2^64
+   step(0)  = A * (1 - N_c)     mod 2^64
+   phase(n+1) = phase(n) + step(n)
+   step(n+1)  = step(n) + 2A
+
+with every operation modulo 2^64. Because N_c is even, N_c^2/4 is an integer
+and the recurrence equals the closed form exactly. The phasor of sample n is
+``sincos(phase(n) >> 32)``, and the generated chirp sample is
+
+.. code-block:: text
+
+   s[n] = (w[n] * cos, w[n] * sin)
+
+with w[n] the range window table entry n and each product rounded once. With a
+replica the sample is the table's complex entry n as stored. Samples N_c to
+N_r - 1 are +0 in both parts.
+
+Sincos
+^^^^^^
+
+``sincos(P)`` maps a 32-bit phase P (cycles times 2^32) to the binary32 pair
+(cos(2 pi P / 2^32), sin(2 pi P / 2^32)), so a phasor is exp(+j 2 pi phi). It
+folds the phase into the first octant, looks up a table point, corrects with a
+short Taylor series in fixed point, and rounds once.
+
+The table has 513 points per octant at a spacing of 2^-12 cycle. For k from 0
+to 512, ``SC_COS[k] = round(cos(2 pi k / 4096) * 2^40)`` (41 bits) and
+``SC_SIN[k] = round(sin(2 pi k / 4096) * 2^40)`` (40 bits), rounded to the
+nearest integer from 60 decimal digits. The constants are
+``SC_ANGLE = round(2 pi * 2^40) = 6908435304715`` (43 bits) and
+``SC_THIRD = 0x55555555``.
+
+All shifts below are logical right shifts of non-negative integers, which
+truncate.
+
+.. code-block:: text
+
+   octant = P[31:29]
+   f = P[28:0]
+   t = f                 if octant is even
+       2^29 - f          if octant is odd      (0 <= t <= 2^29)
+   k = t >> 20                                 (0 .. 512)
+   e = t & (2^20 - 1)
+
+   ang   = e * SC_ANGLE                        (epsilon * 2^72, 63 bits)
+   u     = ang >> 10                           (epsilon * 2^62)
+   v     = ang >> 32                           (epsilon * 2^40)
+   half  = (v * v) >> 19                       (epsilon^2 / 2 * 2^62)
+   cube  = (((half * SC_THIRD) >> 32) * v) >> 40   (epsilon^3 / 6 * 2^62)
+   sin_e = u - cube
+
+   C = SC_COS[k]
+   S = SC_SIN[k]
+   Ys = (S << 22) - ((S * half) >> 40) + ((C * sin_e) >> 40)
+   Yc = (C << 22) - ((C * half) >> 40) - ((S * sin_e) >> 40)
+
+Ys and Yc are sin and cos of 2 pi t / 2^32 in units of 2^-62, each between 0
+and 2^62. Each is rounded to binary32 (24-bit significand, ties to even, value
+times 2^-62). A zero gives +0, and 2^62 gives 1.0. The octant then selects and
+negates, where negation flips the sign bit of a non-zero value only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Octant
+     - cos
+     - sin
+   * - 0
+     - Yc
+     - Ys
+   * - 1
+     - Ys
+     - Yc
+   * - 2
+     - -Ys
+     - Yc
+   * - 3
+     - -Yc
+     - Ys
+   * - 4
+     - -Yc
+     - -Ys
+   * - 5
+     - -Ys
+     - -Yc
+   * - 6
+     - Ys
+     - -Yc
+   * - 7
+     - Yc
+     - -Ys
+
+For example, P = 0x40000000 (a quarter cycle) is octant 2 with t = 0, so
+Ys = 0, Yc = 2^62 and the result is (+0, 1.0). The folding keeps both products
+of each sum non-negative, and there is no cancellation. On 100,000 random
+phases and on every table point the result is within 0.501 ulp of the exact
+value. The unit test requires 1 ulp.
+
+Geometry engine
+^^^^^^^^^^^^^^^
+
+The engine computes a handful of values per Doppler bin k (0 to N_p - 1, in
+FFT order). With L = log2(N_p), DC the DC_FRAC word as a signed integer and M
+the ambiguity number:
+
+.. code-block:: text
+
+   k_low = ((DC + 2^(32-L) - 1) >>> (32-L)) - N_p/2
+   idx   = (k - k_low) mod N_p
+   n     = M * N_p + k_low + idx
+
+``>>>`` is an arithmetic shift, so k_low is ceil(nu_c * N_p) - N_p/2, the
+lowest bin of the band [nu_c - 1/2, nu_c + 1/2) in units of 1/N_p. Bin k then
+has the frequency n / N_p in units of PRF, which is k/N_p or k/N_p - 1 (plus
+M), whichever lies in that band. A bin exactly at nu_c + 1/2 is outside the
+half-open band and takes nu_c - 1/2 instead. idx is the bin's entry in the
+azimuth window table, so entry 0 is the lowest frequency of the band.
+
+For example, with N_p = 1,024, nu_c = 0.25 and M = 1, k_low = -256. Bin 800
+has idx = 32 and n = 1024 - 224 = 800, so its frequency is 0.78125 PRF
+(800/1024 - 1, plus M). Bin 100 has idx = 356 and n = 1124.
+
+With B the BETA word, the engine forms, all as unsigned integers:
+
+.. code-block:: text
+
+   b = (B * |n|) << (32 - L)        mod 2^64     (|beta * nu| * 2^64)
+   X = (b * b) >> 64                             (x * 2^64)
+   D = floor(sqrt((2^64 - X) * 2^64))            (D * 2^64, 65 bits)
+   E = floor(X * 2^64 / (2^64 + D))              ((1 - D) * 2^64)
+   S = floor(E * 2^64 / D)                       ((1/D - 1) * 2^64)
+
+So x = (beta * nu)^2, D = sqrt(1 - x), and 1 - D is formed as x / (1 + D),
+never by subtraction. S is 1/D - 1 = (1 - D)/D. The square root and both
+divisions are truncating and exact to the last bit. The hardware uses
+restoring digit recurrences, 65 iterations for D and 64 for each quotient. If
+firmware breaks the limit on x and E * 2^64 / D reaches 2^64, S is 2^64 - 1.
+
+From these the engine gives each line of the bin its start values and slopes
+over the range cell r:
+
+.. code-block:: text
+
+   F0 = (PHASE0 * D) >> 32   mod 2^64     azimuth filter phase at r = 0
+   F1 = (PHASE1 * D) >> 32   mod 2^64     its slope, cycles per cell
+   H0 = (CELL0 * S) >> 32                 RCMC shift at r = 0, Q32.64
+   H1 = S                                 its slope, Q0.64
+
+where PHASE0, PHASE1 and CELL0 are the 64-bit word pairs as unsigned
+integers. The truncations add at most (PHASE1 + 1) * 2^-64 cycle per cell
+along a line, about 2^-39 cycle over 16,384 cells at 2,000 cycles per cell.
+
+Azimuth filter (pass C)
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The azimuth filter phase of bin k at range cell r is
+
+.. code-block:: text
+
+   phi_k(r) = (F0 + r * F1)   mod 2^64
+
+which is 2 R(r) D / lambda in cycles with R(r) = R_0 + r * dr. The hardware
+adds F1 (lane 1) and 2 * F1 (from one beat to the next of the same bin). The
+filter for cell r is the phasor ``p = sincos(phi_k(r) >> 32)`` scaled by the
+window value. A target with the azimuth phase history -4 pi R(t) / lambda
+has the Doppler-domain phase -2 pi * 2 R D / lambda, so exp(+j 2 pi phi)
+focuses it.
+
+With w the azimuth window table entry idx of the bin and x the data sample,
+``lip_spmul`` computes
+
+.. code-block:: text
+
+   q = (w * p.re, w * p.im)        each product rounded
+   y = cmul(x, q)                  the complex multiply above, x as data
+
+for every valid range cell, 0 to N_r - N_c - 1.
+
+RCMC shift
+^^^^^^^^^^
+
+The shift of bin k at range cell r is
+
+.. code-block:: text
+
+   sh_k(r) = H0 + r * H1           (Q32.64, exact)
+
+which is R(r) (1/D - 1) / dr in cells. The output cell r is interpolated from
+the input position r + sh_k(r). The integer part ``sh >> 64`` is the cell
+offset, and the top six fraction bits ``(sh >> 58) & 63`` select one of the
+64 interpolation phases, so the phase is truncated. A shift of 64 cells or
+more is taken as exactly 64 (offset 64, phase 0), and a shift above 64 sets
+the job's SHIFT_SAT status.
+
+The float64 path of the model takes the offset and phase index from these
+integers, because a discrete phase choice cannot be compared across
+arithmetic.

@@ -1,0 +1,111 @@
+Design
+======
+
+Lippe-IFP runs every job as a program of memory passes. In each pass
+``lip_ct`` reads one buffer, ``lip_route`` connects the datapath units for the
+pass type, and the results go back to memory through ``lip_ct`` or
+``lip_out``. ``lip_seq`` starts a pass only when every unit of the previous
+one reports idle and every write has its B response, so a pass can rely on
+everything the pass before it wrote.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Role
+   * - ``lip_csr``
+     - APB registers, staging bank, completion records, interrupts
+   * - ``lip_seq``
+     - job queue, validation, pass program, release points, stops
+   * - ``lip_ingest``
+     - both digitizer channels into the raw rings
+   * - ``lip_axi``
+     - the memory port: write arbitration, ID map, error attribution, QUIESCE
+   * - ``lip_ct``
+     - every processing read, and the writes of passes A, B and C
+   * - ``lip_route``
+     - stream multiplexers for the active pass
+   * - ``lip_fft`` (two)
+     - radix-2^2 SDF FFT, one sample per cycle
+   * - ``lip_phgen``
+     - chirp, geometry engine and phasors
+   * - ``lip_spmul``
+     - spectrum store and the complex multiplies
+   * - ``lip_out``
+     - output formatting and writes
+
+Pass control
+------------
+
+``lip_seq`` drives ``pass_ctl_t`` on ``lip_pass_if`` from a register. ``start``
+is a one-cycle pulse at the beginning of a pass, with ``pass``, ``slot``,
+``prm`` (the job's active parameters) and ``ring`` (the channel's ring
+configuration) valid from that cycle until the next start. ``stop`` is a
+one-cycle pulse that ends the active job early. Each unit reports ``busy``
+from the cycle after ``start`` until it has finished its share of the pass,
+including the B responses of its writes. After ``stop`` each unit drops its
+work, drains what it owes to the memory port and clears ``busy``.
+
+Streams between units
+---------------------
+
+Streams are ``lip_stream_if`` with one or two lanes of complex binary32.
+``last`` is asserted with the last beat of a line, and ``eop`` with the last
+beat of the pass. ``tag`` carries the low bits of the line number. Every
+stream has the usual valid and ready rules: valid is held with stable payload
+until ready.
+
+.. list-table:: Stream content per pass
+   :header-rows: 1
+
+   * - Pass
+     - ``lip_ct`` read stream
+     - Path
+   * - R
+     - N_c window values (lane 0, real part, imaginary 0), or N_c replica
+       samples, one line
+     - ct to phgen, phgen chirp (N_r samples) to FFT0, FFT0 to spmul
+   * - A
+     - range lines of the segment in pulse order, N_r samples each, raw
+       samples converted to complex, lane 0
+     - ct to FFT0, FFT0 to spmul, spmul to FFT1 (inverse), FFT1 to ct
+   * - W
+     - N_p window values, lane 0, real part
+     - ct to spmul
+   * - B
+     - pairs of azimuth lines, lane 0 cell 2cp and lane 1 cell 2cp+1, N_p
+       samples each, in cell-pair order
+     - lane 0 to FFT0, lane 1 to FFT1, both back to ct as two lanes
+   * - C
+     - groups of four Doppler-bin lines, see below
+     - ct to spmul, spmul to ct
+   * - D
+     - as B
+     - lane 0 to FFT0 (inverse), lane 1 to FFT1 (inverse), both to out
+
+In pass A the write stream into ``lip_ct`` is one lane, one range line per
+pulse with N_r samples, of which ``lip_ct`` keeps the valid cells.
+
+Pass C group order. Group g covers Doppler bins 4g to 4g+3 over the valid
+range cells. Each beat carries two adjacent cells of one bin, lane 0 cell 2cp
+and lane 1 cell 2cp+1, and the beats run bin 4g, 4g+1, 4g+2, 4g+3 for cell
+pair 0, then the same four bins for cell pair 1, and so on. That is exactly
+the order of the work buffer block (cp, g), so one two-beat read gives four
+stream beats. ``tag[1:0]`` is the bin within the group and ``tag[7:2]`` the low
+bits of g. ``last`` marks the final beat of the group. The write stream of
+pass C has the same order.
+
+``lip_phgen`` delivers pass C phasors on ``lip_phasor_if`` in the same order
+as the data, with the window table index of each beat's bin, and ``lip_spmul``
+joins the two streams beat by beat.
+
+Memory sources
+--------------
+
+Every memory source talks to ``lip_axi`` through ``lip_wr_if`` or
+``lip_rd_if``. A source never crosses a 4 KB boundary in a burst and always
+accepts B (and R for the reader). The reader reserves return buffer space
+before it issues an AR, so the R channel never stalls.

@@ -1,0 +1,704 @@
+Interface
+=========
+
+Lippe-IFP is one synchronous block. Firmware configures the two digitizer
+channels, which then stream pulses into raw rings in memory, and queues jobs
+that each focus one segment of one channel. A job runs as a fixed program of
+memory passes, and the block raises ``irq`` when a job ends, when it holds for
+firmware, and on ingest events. This page gives everything that is seen at the
+ports, the registers and in memory.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. The top module is ``lip_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Protocol
+     - Notes
+   * - ``clk``, ``rst_n``
+     - clock, synchronous active-low reset
+     - one clock domain, 333 MHz
+   * - ``s_apb_*``
+     - APB4 slave, 16-bit byte address, 32-bit data
+     - registers, no wait states, ``pslverr`` on unmapped addresses
+   * - ``m_axi_*``
+     - AXI4 master, 256-bit data, 40-bit address, 4-bit ID
+     - INCR bursts of 32-byte beats, no 4 KB crossing
+   * - ``s0_axis_*``, ``s1_axis_*``
+     - AXI4-Stream slave, 32-bit ``tdata``
+     - digitizer channels 0 and 1
+   * - ``irq``
+     - level, active high
+     - OR of the enabled bits of ``IRQ_STATUS``
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``BUILD``
+     - 0
+     - 0 for the RD build, 1 for the CS build
+   * - ``LOG2_N``
+     - 14
+     - log2 of the largest line, range or azimuth
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low,
+``s_apb_pready``, ``s0_axis_tready``, ``s1_axis_tready``, every
+``m_axi_*valid``, ``m_axi_bready`` and ``m_axi_rready`` are low, so no port
+accepts or offers a transfer. Reset clears every control register, counter,
+queue slot and status bit. Memory contents and the spectrum store are not
+cleared. In the first cycle after ``rst_n`` rises the block accepts an APB
+access and a stream beat.
+
+The memory port cannot abandon a transfer, so ``rst_n`` must be asserted
+together with the reset of the AXI interconnect and memory behind ``m_axi_*``.
+To reset the block alone, firmware first sets ``CTRL.QUIESCE`` and waits for
+``STATUS.QUIESCED``. While QUIESCE is set the block issues no new AR or AW,
+sends every W beat it owes for an AW already issued, and collects every R and
+B. ``STATUS.QUIESCED`` is set once nothing is outstanding on any channel. A job
+that is running when QUIESCE is set stalls, and resumes if QUIESCE is cleared
+without a reset.
+
+After reset each digitizer channel discards beats up to and including the next
+``tlast`` before it takes a header, because the digitizer may be in the middle
+of a pulse.
+
+Digitizer streams
+-----------------
+
+A pulse is one packet. Its first beat is the 32-bit pulse count, each further
+beat is one sample (I in bits 15:0, Q in bits 31:16, both two's complement),
+and ``tlast`` marks the last sample. A packet with ``tlast`` on its header beat
+is a pulse of zero samples. A channel accepts one beat per cycle while it is
+enabled and ring space allows. A channel whose ``CHn_CTRL.ENABLE`` is 0 accepts
+and discards every beat, and on enable it discards through the next ``tlast``
+as after reset.
+
+Pulse counts are compared modulo 2^32. Let E be the count the channel expects
+next (the last accepted count plus one) and d = (count - E) mod 2^32.
+
+.. list-table:: Header outcome
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - no count accepted yet since reset, enable or resynchronization
+     - the pulse is taken as is and sets E
+   * - d = 0
+     - the pulse is written to its slot
+   * - 0 < d <= ``CHn_GAP_LIMIT``
+     - a gap: the d missing pulses are written as zeros with the ZERO_FILLED
+       flag, ``GAP_EVENTS`` counts one, ``GAP_PULSES`` counts d,
+       ``GAP_FIRST`` captures E, then the pulse is written
+   * - ``CHn_GAP_LIMIT`` < d < 2^31
+     - a resynchronization: nothing is filled, ``RESYNCS`` counts one and the
+       pulse is written
+   * - 2^32 - d <= ``CHn_DUP_WINDOW``
+     - a duplicate: the pulse is discarded and ``DUPLICATES`` counts one
+   * - any other d
+     - a resynchronization: ``RESYNCS`` counts one and the pulse is written
+
+A pulse with fewer samples than N_r (the channel's ``CHn_CFG.LOG2_NR``) is
+padded with zeros and flagged PADDED, and ``SHORT`` counts one. Samples beyond
+N_r are discarded, the pulse is flagged TRUNCATED and ``LONG`` counts one. The
+mean and power statistics count the samples received, not the padding.
+
+Ring and slot status
+--------------------
+
+Each channel writes a raw ring of 2^``LOG2_SLOTS`` slots at
+``CHn_RING_BASE``. Pulse count c goes to slot s = c mod 2^``LOG2_SLOTS`` at
+``CHn_RING_BASE + s * N_r * 4``, one 32-bit raw sample per cell. After every
+write of the slot's samples has its B response, the channel writes the slot's
+status, two 32-bit words at ``CHn_STATUS_BASE + s * 8``:
+
+.. list-table:: Slot status
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0 (at s * 8)
+     - 31:0
+     - pulse count held in the slot
+   * - 1 (at s * 8 + 4)
+     - 3:0
+     - flags: 0 ZERO_FILLED, 1 PADDED, 2 TRUNCATED, 3 WRITE_ERROR
+
+The other flag bits are 0. The status area must not overlap the ring. A raw
+pass counts a slot as bad when its count word is not the expected pulse count
+or its flags word is not 0.
+
+Release point and overflow
+--------------------------
+
+Each channel has a release point RP. A slot is free to overwrite once the
+pulse it holds is before RP. A pulse with count c is written only if
+(c - RP) mod 2^32 < 2^``LOG2_SLOTS`` or (c - RP) mod 2^32 >= 2^31. Otherwise it
+would overwrite a pulse that a job still needs, so it is dropped,
+``OVERFLOWS`` counts one and ``IRQ_STATUS.OVERFLOWn`` is set. Its slot keeps
+its old samples and status word, so a job that reads the slot flags it.
+
+RP is the smallest P0 (compared relative to the channel's floor) among the
+channel's jobs whose raw pass has not completed. When there is none, RP is the
+floor. The floor is 0 after reset. It moves to P0 + N_p - L_sa of each job
+whose raw pass completes, and firmware can move it by writing
+``CHn_RELEASE``. Every move of the floor is forward only: a value v is taken
+when (v - floor) mod 2^32 < 2^31 and ignored otherwise.
+
+The CS build, which is not built yet, keeps its ring in the corner-turn
+layout and gathers four pulses per channel before it writes each 32-byte
+block. Its write strobes cover only the pulses of the block that were
+accepted, so a dropped pulse never overwrites the samples of an unreleased
+pulse that shares its block. A partly gathered block is written out at a
+resynchronization and when the last pulse of a queued job's segment has been
+gathered.
+
+Ingest reports to the sequencer the last count it has finished (written with
+its status word, or dropped). A job's raw pass starts only when that count has
+reached P0 + N_p - 1 of the job's segment.
+
+Changing a channel's ring geometry (``CHn_CFG``, ring and status bases) is
+accepted only while ``CHn_CTRL.ENABLE`` is 0 and no job of that channel is
+queued or active. Otherwise the write is ignored and ``IRQ_STATUS.CFG_REJECT``
+is set. A job whose N_r differs from its channel's ``LOG2_NR`` is rejected.
+
+Memory port
+-----------
+
+Every burst is INCR with ``awsize``/``arsize`` 5 (32-byte beats), at most 256
+beats, and never crosses a 4 KB boundary. ``awcache``/``arcache`` are 4'b0011,
+lock, prot and qos are 0. Write IDs name the source and read ID 0 is the
+corner-turn reader. B and R must be returned in order per ID, and the block
+accepts B and R in every cycle outside reset.
+
+.. list-table:: AXI IDs
+   :header-rows: 1
+
+   * - ID
+     - Direction
+     - Source
+   * - 0
+     - write
+     - ingest channel 0
+   * - 1
+     - write
+     - ingest channel 1
+   * - 2
+     - write
+     - processing passes A, B and C (corner turn)
+   * - 3
+     - write
+     - output pass
+   * - 4
+     - write
+     - Doppler centroid results
+   * - 0
+     - read
+     - every processing read
+
+Ingest wins every write arbitration. W beats follow AW order. A SLVERR or
+DECERR on an ingest write is counted in ``WRITE_ERRORS``, marks the slot's
+status word WRITE_ERROR and sets ``IRQ_STATUS.WRERRn``, and ingest goes on. An
+error on any processing read or write stops the active job (see Jobs).
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned addresses. Reserved bits read as 0
+and ignore writes. A write honours ``pstrb``. An access to an address not
+listed completes with ``pslverr`` and has no effect, and reads return 0.
+``pprot`` is ignored.
+
+Global registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C495046
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - BUILD
+     - RO
+     - 0 BUILD (0 RD, 1 CS), 11:8 LOG2_N
+   * - 0x00C
+     - CTRL
+     - RW
+     - 0 QUIESCE, 1 STEP
+   * - 0x010
+     - CMD
+     - WO
+     - 0 SUBMIT, 1 UPDATE, 2 RESUME, 4 ABORT0, 5 ABORT1
+   * - 0x014
+     - STATUS
+     - RO
+     - 0 IDLE, 1 ACTIVE, 2 HELD, 3 QUIESCED, 7:4 QUEUE_COUNT, 11:8 PASS,
+       14:12 SLOT, 19:16 DONE_COUNT
+   * - 0x018
+     - SUBMIT_RESULT
+     - RO
+     - 0 DONE, 1 OK, 7:4 REASON, 10:8 SLOT
+   * - 0x01C
+     - UPDATE_SLOT
+     - RW
+     - 2:0 queue slot that UPDATE targets
+   * - 0x020
+     - UPDATE_RESULT
+     - RO
+     - 0 DONE, 1 OK, 7:4 REASON
+   * - 0x024
+     - IRQ_STATUS
+     - W1C
+     - see below
+   * - 0x028
+     - IRQ_ENABLE
+     - RW
+     - same bits as IRQ_STATUS
+   * - 0x030
+     - CH0_RELEASE
+     - RW
+     - read: release point RP; write: move the floor forward
+   * - 0x034
+     - CH1_RELEASE
+     - RW
+     - as CH0_RELEASE
+
+CMD bits are pulses. Writing several at once acts in the order SUBMIT, UPDATE,
+RESUME, ABORT. A SUBMIT or UPDATE result is available in the cycle after the
+APB write completes, so firmware can read it with its next access, and
+``DONE`` is cleared by the next SUBMIT or UPDATE.
+
+``STATUS.IDLE`` is 1 when nothing is outstanding on the memory port.
+``STATUS.QUIESCED`` is ``CTRL.QUIESCE`` and IDLE. QUEUE_COUNT counts queued
+and active jobs. PASS is the active pass (0 none, 1 R, 2 A, 3 W, 4 B, 5 C, 6 D,
+7 T, 8 S1, 9 S2, 10 S3) and SLOT its job's slot. DONE_COUNT is the number of
+completion records waiting.
+
+.. list-table:: IRQ_STATUS bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - JOB_DONE
+     - a job ends without error or abort
+   * - 1
+     - JOB_ERROR
+     - a job ends with an error response or by ABORT
+   * - 2
+     - HOLD
+     - the sequencer holds at a pass boundary
+   * - 4, 5
+     - OVERFLOW0, OVERFLOW1
+     - a pulse is dropped for ring overflow
+   * - 6, 7
+     - RESYNC0, RESYNC1
+     - a channel resynchronizes
+   * - 8, 9
+     - GAP0, GAP1
+     - a gap is zero-filled
+   * - 10, 11
+     - WRERR0, WRERR1
+     - an ingest write gets an error response
+   * - 12
+     - QUIESCED
+     - STATUS.QUIESCED rises
+   * - 13
+     - CFG_REJECT
+     - a channel configuration write is ignored
+
+A bit that is set in the same cycle as firmware clears it stays set.
+
+Channel registers, at 0x040 for channel 0 and 0x060 for channel 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - CHn_CTRL
+     - RW
+     - 0 ENABLE
+   * - 0x04
+     - CHn_CFG
+     - RW
+     - 3:0 LOG2_NR, 12:8 LOG2_SLOTS (at most 20)
+   * - 0x08, 0x0C
+     - CHn_RING_BASE_LO, _HI
+     - RW
+     - byte address, 64-byte aligned, HI holds bits 39:32
+   * - 0x10, 0x14
+     - CHn_STATUS_BASE_LO, _HI
+     - RW
+     - byte address, 64-byte aligned
+   * - 0x18
+     - CHn_GAP_LIMIT
+     - RW
+     - largest gap that is zero-filled, reset value 64
+   * - 0x1C
+     - CHn_DUP_WINDOW
+     - RW
+     - how far behind a duplicate may be, reset value 16
+
+Completion records, one per ended job, oldest first, up to eight:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x080
+     - DONE_TAG
+     - RO
+     - 15:0 TAG, 18:16 SLOT, 20 CHANNEL, 31 VALID
+   * - 0x084
+     - DONE_STATUS
+     - RO
+     - 0 ABORTED, 1 READ_ERR, 2 WRITE_ERR, 3 SLOT_BAD, 4 SHIFT_SAT,
+       5 NONFINITE, 7:6 ERR_RESP
+   * - 0x088, 0x08C
+     - DONE_ERR_ADDR_LO, _HI
+     - RO
+     - start address of the burst that got the error response
+   * - 0x090
+     - DONE_SLOT_BAD
+     - RO
+     - ring slots of the segment whose status word was wrong
+   * - 0x094
+     - DONE_NONFINITE
+     - RO
+     - non-finite samples written by the output pass
+   * - 0x098
+     - DONE_POP
+     - WO
+     - any write removes the oldest record
+
+The record registers show the oldest record while DONE_TAG.VALID is 1. If a
+job ends while eight records are waiting, the oldest is overwritten.
+
+Job staging bank, written by firmware before SUBMIT:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields
+   * - 0x100
+     - JOB_CTRL
+     - 15:0 TAG, 16 CHANNEL, 17 MODE (0 RD, 1 CS), 18 REPLICA, 19 HOLD,
+       21:20 FORMAT (0 SLC, 1 power binary32, 2 power uint16),
+       26:24 LOOKS_RG - 1, 30:28 LOOKS_AZ - 1
+   * - 0x104
+     - JOB_SIZE
+     - 3:0 LOG2_NR, 7:4 LOG2_NP
+   * - 0x108
+     - JOB_CHIRP_LEN
+     - 14:0 N_c, chirp or replica length in samples
+   * - 0x10C
+     - JOB_APERTURE
+     - 14:0 L_sa, azimuth overlap in pulses
+   * - 0x110
+     - JOB_AZ_START
+     - 13:0 first valid azimuth output sample
+   * - 0x114
+     - JOB_P0
+     - pulse count of the segment's first pulse
+   * - 0x118, 0x11C
+     - JOB_WORK_BASE_LO, _HI
+     - work buffer
+   * - 0x120, 0x124
+     - JOB_OUT_BASE_LO, _HI
+     - output image
+   * - 0x128
+     - JOB_OUT_STRIDE
+     - bytes from one range cell's output line to the next
+   * - 0x12C, 0x130
+     - JOB_RTABLE_BASE_LO, _HI
+     - range window table, or replica
+   * - 0x134, 0x138
+     - JOB_ATABLE_BASE_LO, _HI
+     - azimuth window table
+   * - 0x13C, 0x140
+     - JOB_DCE_BASE_LO, _HI
+     - Doppler centroid results
+   * - 0x144
+     - JOB_OUT_SCALE
+     - binary32 scale of the uint16 power format
+   * - 0x180 to 0x1BC
+     - JOB_GEO0 to JOB_GEO15
+     - geometry words, defined in the arithmetic specification
+
+The staging bank is read-write and keeps its values after SUBMIT, so firmware
+only rewrites what changes from one job to the next. Ingest statistics, at
+0x200 for channel 0 and 0x280 for channel 1, are read-only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Meaning
+   * - 0x00, 0x04
+     - PULSES_LO, _HI
+     - pulses written to the ring
+   * - 0x08, 0x0C
+     - SAMPLES_LO, _HI
+     - samples received in written pulses
+   * - 0x10
+     - GAP_EVENTS
+     - gaps filled
+   * - 0x14
+     - GAP_PULSES
+     - pulses zero-filled
+   * - 0x18
+     - GAP_FIRST
+     - first missing count of the latest gap
+   * - 0x1C
+     - DUPLICATES
+     - pulses dropped as duplicates
+   * - 0x20
+     - RESYNCS
+     - resynchronizations
+   * - 0x24
+     - SHORT
+     - pulses padded
+   * - 0x28
+     - LONG
+     - pulses truncated
+   * - 0x2C
+     - OVERFLOWS
+     - pulses dropped for ring overflow
+   * - 0x30
+     - WRITE_ERRORS
+     - ingest write error responses
+   * - 0x34
+     - LAST_COUNT
+     - last count finished
+   * - 0x38
+     - LAST_VALID
+     - 0 LAST_COUNT is valid
+   * - 0x40, 0x44
+     - SUM_I_LO, _HI
+     - sum of I over received samples, two's complement
+   * - 0x48, 0x4C
+     - SUM_Q_LO, _HI
+     - sum of Q
+   * - 0x50, 0x54
+     - POWER_LO, _HI
+     - sum of I*I + Q*Q
+
+Counters wrap and are cleared only by reset. A 64-bit value is read LO first:
+the read of LO captures the HI word of the same counter, and the next read of
+that HI word returns the captured value, so the pair is atomic.
+
+Jobs
+----
+
+A job focuses pulses P0 to P0 + N_p - 1 of one channel. Its valid range cells
+are 0 to N_r - N_c - 1, and its output covers N_p - L_sa azimuth samples,
+starting at the IFFT output sample ``AZ_START`` and continuing modulo N_p.
+Firmware chooses ``AZ_START`` from the geometry. For a zero centroid it is
+L_sa/2. A centroid f_dc moves every target's focused position against its
+beam centre by f_dc/K_a seconds (K_a the Doppler rate), so firmware adds that
+offset in pulses, and L_sa must cover the aperture plus the variation of that
+offset across the swath. The next segment of the channel starts at
+P0 + N_p - L_sa.
+
+SUBMIT validates the staging bank and copies it into a free queue slot. The
+first failing check gives the reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Code
+     - Check
+   * - MODE_ABSENT
+     - 7
+     - MODE is a mode of this build
+   * - BAD_SIZE
+     - 2
+     - LOG2_NR and LOG2_NP are 8 to LOG2_N
+   * - NR_MISMATCH
+     - 9
+     - LOG2_NR equals the channel's CHn_CFG.LOG2_NR
+   * - BAD_CHIRP
+     - 3
+     - N_c is a multiple of 4 from 4 to N_r/2
+   * - BAD_APERTURE
+     - 4
+     - L_sa is a multiple of 8 below N_p/2
+   * - BAD_TRIM
+     - 10
+     - AZ_START is below N_p
+   * - BAD_FORMAT
+     - 11
+     - FORMAT is a format the build supports
+   * - BAD_ALIGN
+     - 5
+     - every base is 64-byte aligned, OUT_STRIDE is a multiple of 64 and at
+       least (N_p - L_sa) * 8
+   * - RELEASED
+     - 8
+     - (P0 - RP) mod 2^32 < 2^31 for the job's channel
+   * - QUEUE_FULL
+     - 1
+     - fewer than eight jobs are queued or active
+
+An accepted job gets the queue slot number in ``SUBMIT_RESULT.SLOT``. Jobs run
+one at a time in submission order, whatever their channel. A job's raw pass
+waits until ingest has finished its whole segment, and the jobs behind it wait
+too.
+
+UPDATE copies the staging geometry words (``JOB_GEO0`` to ``JOB_GEO15``) and
+``JOB_AZ_START`` into the queued or active job in slot ``UPDATE_SLOT``. The new
+values are used from that job's next pass start. UPDATE to a slot that holds no
+job fails with NO_JOB (12).
+
+A job with ``JOB_CTRL.HOLD`` holds after its raw pass, and with ``CTRL.STEP``
+set the sequencer holds after every pass. At a hold ``STATUS.HELD`` and
+``IRQ_STATUS.HOLD`` are set, every write of the finished pass has its B
+response, and memory reflects the pass exactly. RESUME continues with the next
+pass. RESUME while not held has no effect.
+
+Pass program
+------------
+
+An RD job runs the passes R, A, W, B, C, D in that order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Reads
+     - Writes
+   * - R
+     - range window table (N_c binary32), or replica (N_c complex)
+     - spectrum store (on chip)
+   * - A
+     - ring slots of the segment and their status words
+     - work buffer, valid range cells
+   * - W
+     - azimuth window table (N_p binary32)
+     - spectrum store
+   * - B
+     - work buffer
+     - work buffer, azimuth spectra in place
+   * - C
+     - work buffer
+     - work buffer, filtered in place
+   * - D
+     - work buffer
+     - output image
+
+The arithmetic of each pass is in the arithmetic specification. The azimuth
+window table is indexed relative to the Doppler centroid, as that
+specification describes.
+
+Memory layouts
+--------------
+
+Every base address is 64-byte aligned. A complex binary32 sample is 8 bytes,
+real part at the lower address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Layout
+   * - raw ring
+     - slot s at ring base + s * N_r * 4, cell r at + r * 4
+   * - slot status
+     - two words per slot at status base + s * 8
+   * - range window table
+     - N_c binary32 values, entry i at base + i * 4
+   * - replica
+     - N_c complex binary32 samples, sample i at base + i * 8
+   * - azimuth window table
+     - N_p binary32 values at base + i * 4
+   * - work buffer
+     - blocks of 2 range cells by 4 pulses (or Doppler bins); block (cp, pq)
+       at work base + (cp * N_p/4 + pq) * 64; sample (cell 2cp + a,
+       pulse 4pq + b) at block + (2b + a) * 8
+   * - output image
+     - range cell r at out base + r * OUT_STRIDE, azimuth sample j at
+       + j * 8, for r below N_r - N_c and j below N_p - L_sa
+
+The work buffer takes (N_r - N_c) * N_p * 8 bytes. Only cell pairs below
+(N_r - N_c)/2 are written.
+
+Errors and stops
+----------------
+
+An error response on a processing read or write, or ABORT of the active job's
+channel, stops the active job. The block issues no new reads or writes for it,
+discards the data of reads in flight, completes the writes it owes, flushes
+the datapath, and then writes the job's completion record with ABORTED or
+READ_ERR/WRITE_ERR, the response and the burst address of the first error, and
+sets ``IRQ_STATUS.JOB_ERROR``. The next queued job then starts. ABORTn also
+removes every queued job of channel n, each with a completion record marked
+ABORTED. The other channel's jobs and both ingest channels go on.
+
+A non-finite sample reaching the output is written as it is and counted in
+``DONE_NONFINITE``, once per complex sample whose real or imaginary part is an
+infinity or a NaN. A slot whose status word does not show the expected count
+with no flags is counted in ``DONE_SLOT_BAD`` and sets SLOT_BAD. Neither stops
+the job.
+
+Meeting points
+--------------
+
+Where requests can meet on one resource, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - UPDATE in the same cycle as the job's pass start
+     - the pass start loads either the old or the new set, never a mix; the
+       update always applies from the following pass start at the latest
+   * - SUBMIT with eight jobs queued or active
+     - rejected with QUEUE_FULL, queue unchanged
+   * - SUBMIT in the cycle a job ends
+     - the ended job's slot is free for that SUBMIT
+   * - ABORT in the cycle the active job ends normally
+     - the job's record shows a normal end; ABORT then removes the channel's
+       queued jobs only
+   * - ABORT of a channel with no active job
+     - removes its queued jobs
+   * - ingest and processing writes in the same cycle
+     - ingest wins the AW; W beats follow AW order
+   * - CHn_RELEASE write in the cycle a job's raw pass completes
+     - the floor takes the further of the two values
+   * - ingest pulse in the cycle RP moves
+     - checked against RP before the move; the order is free to be either
+       for a pulse and a firmware write in the same cycle
+   * - two SUBMITs in one CMD write
+     - not possible, SUBMIT is one bit

@@ -1,0 +1,10 @@
+// Raw int16 sample tap from lip_ct to lip_dce
+interface lip_raw_if;
+  logic valid;
+  logic [31:0] data;
+  logic last;
+  logic eop;
+
+  modport src(output valid, output data, output last, output eop);
+  modport snk(input valid, input data, input last, input eop);
+endinterface

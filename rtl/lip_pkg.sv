@@ -1,0 +1,251 @@
+// Shared types, widths and constants of Lippe-IFP
+package lip_pkg;
+
+  // Builds
+  localparam int BUILD_RD = 0;
+  localparam int BUILD_CS = 1;
+
+  // Identification
+  localparam logic [31:0] LIP_ID = 32'h4C49_5046;
+  localparam logic [31:0] LIP_VERSION = 32'h0001_0000;
+
+  // binary32 and complex samples, real part in the low word
+  localparam int FP_W = 32;
+  typedef logic [FP_W-1:0] fp32_t;
+  typedef struct packed {
+    fp32_t im;
+    fp32_t re;
+  } cplx_t;
+  localparam int CPLX_W = 2 * FP_W;
+
+  localparam fp32_t FP_ZERO = 32'h0000_0000;
+  localparam fp32_t FP_ONE = 32'h3F80_0000;
+  localparam fp32_t FP_QNAN = 32'h7FC0_0000;
+
+  // Operator latencies in cycles
+  localparam int FP_ADD_LAT = 4;
+  localparam int FP_MUL_LAT = 4;
+  localparam int CMUL_LAT = FP_MUL_LAT + FP_ADD_LAT;
+  localparam int I2F_LAT = 2;
+  localparam int RAM_RD_LAT = 2;
+
+  // Line and segment sizes
+  localparam int LOG2_N_MIN = 8;
+  localparam int LOG2_N_MAX = 14;
+  localparam int N_MAX = 1 << LOG2_N_MAX;
+  typedef logic [3:0] log2n_t;
+  typedef logic [LOG2_N_MAX:0] count_t;
+  typedef logic [LOG2_N_MAX-1:0] index_t;
+
+  // Line tag carried with every stream sample
+  localparam int TAG_W = 8;
+  typedef logic [TAG_W-1:0] tag_t;
+
+  // Memory port
+  localparam int AXI_ADDR_W = 40;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_LEN_W = 8;
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+  typedef logic [AXI_STRB_W-1:0] strb_t;
+  typedef logic [AXI_ID_W-1:0] axi_id_t;
+  typedef logic [AXI_LEN_W-1:0] axi_len_t;
+  typedef logic [1:0] resp_t;
+  localparam resp_t RESP_OKAY = 2'd0;
+  localparam resp_t RESP_EXOKAY = 2'd1;
+  localparam resp_t RESP_SLVERR = 2'd2;
+  localparam resp_t RESP_DECERR = 2'd3;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int PAGE_BYTES = 4096;
+
+  // Memory sources and their AXI IDs
+  typedef enum logic [2:0] {
+    SRC_INGEST0 = 3'd0,
+    SRC_INGEST1 = 3'd1,
+    SRC_CT = 3'd2,
+    SRC_OUT = 3'd3,
+    SRC_DCE = 3'd4
+  } wr_src_t;
+  localparam int WR_SRC_COUNT = 5;
+  localparam axi_id_t ID_RD_CT = 4'd0;
+  localparam axi_id_t ID_WR_INGEST0 = 4'd0;
+  localparam axi_id_t ID_WR_INGEST1 = 4'd1;
+  localparam axi_id_t ID_WR_CT = 4'd2;
+  localparam axi_id_t ID_WR_OUT = 4'd3;
+  localparam axi_id_t ID_WR_DCE = 4'd4;
+
+  // Pass types
+  typedef enum logic [3:0] {
+    PASS_NONE = 4'd0,
+    PASS_R = 4'd1,
+    PASS_A = 4'd2,
+    PASS_W = 4'd3,
+    PASS_B = 4'd4,
+    PASS_C = 4'd5,
+    PASS_D = 4'd6,
+    PASS_T = 4'd7,
+    PASS_S1 = 4'd8,
+    PASS_S2 = 4'd9,
+    PASS_S3 = 4'd10
+  } pass_t;
+
+  // Units that report busy to the sequencer
+  typedef enum int {
+    UNIT_CT = 0,
+    UNIT_FFT0 = 1,
+    UNIT_FFT1 = 2,
+    UNIT_SPMUL = 3,
+    UNIT_PHGEN = 4,
+    UNIT_OUT = 5,
+    UNIT_RCMC = 6,
+    UNIT_DCE = 7
+  } unit_t;
+  localparam int UNIT_COUNT = 8;
+
+  // Job modes and output formats
+  typedef enum logic {
+    MODE_RD = 1'b0,
+    MODE_CS = 1'b1
+  } job_mode_t;
+
+  typedef enum logic [1:0] {
+    FMT_SLC = 2'd0,
+    FMT_POWER_FP32 = 2'd1,
+    FMT_POWER_U16 = 2'd2
+  } out_fmt_t;
+
+  // Geometry words, meaning given in doc/arithmetic.rst
+  localparam int GEO_WORDS = 16;
+
+  // Active job parameters, as validated and held in a queue slot
+  typedef struct packed {
+    logic [15:0] tag;
+    logic channel;
+    job_mode_t mode;
+    logic replica;
+    logic hold_raw;
+    out_fmt_t out_fmt;
+    logic [2:0] looks_rg_m1;
+    logic [2:0] looks_az_m1;
+    log2n_t log2_nr;
+    log2n_t log2_np;
+    logic [LOG2_N_MAX:0] chirp_len;
+    logic [LOG2_N_MAX:0] aperture;
+    index_t az_start;
+    logic [31:0] p0;
+    addr_t work_base;
+    addr_t out_base;
+    logic [31:0] out_stride;
+    addr_t rtable_base;
+    addr_t atable_base;
+    addr_t dce_base;
+    fp32_t out_scale;
+    logic [GEO_WORDS-1:0][31:0] geo;
+  } job_prm_t;
+
+  // Per-channel ingest configuration, from registers
+  typedef struct packed {
+    logic enable;
+    log2n_t log2_nr;
+    logic [4:0] log2_slots;
+    addr_t ring_base;
+    addr_t status_base;
+    logic [31:0] gap_limit;
+    logic [31:0] dup_window;
+  } ingest_cfg_t;
+
+  // Per-channel ingest counters and captures, to registers
+  typedef struct packed {
+    logic [63:0] pulses;
+    logic [63:0] samples;
+    logic [31:0] gap_events;
+    logic [31:0] gap_pulses;
+    logic [31:0] first_missing;
+    logic [31:0] duplicates;
+    logic [31:0] resyncs;
+    logic [31:0] short_pulses;
+    logic [31:0] long_pulses;
+    logic [31:0] overflows;
+    logic [31:0] write_errors;
+    logic [31:0] last_count;
+    logic last_valid;
+    logic [63:0] sum_i;
+    logic [63:0] sum_q;
+    logic [63:0] power;
+  } ingest_stat_t;
+
+  // Per-channel ingest events, one-cycle pulses
+  typedef struct packed {
+    logic gap;
+    logic resync;
+    logic overflow;
+    logic write_error;
+  } ingest_evt_t;
+
+  // Slot status word flags
+  localparam int SLOT_FLAG_ZERO_FILLED = 0;
+  localparam int SLOT_FLAG_PADDED = 1;
+  localparam int SLOT_FLAG_TRUNCATED = 2;
+  localparam int SLOT_FLAG_WRITE_ERROR = 3;
+
+  // Submission and update reason codes
+  typedef enum logic [3:0] {
+    RSN_OK = 4'd0,
+    RSN_QUEUE_FULL = 4'd1,
+    RSN_BAD_SIZE = 4'd2,
+    RSN_BAD_CHIRP = 4'd3,
+    RSN_BAD_APERTURE = 4'd4,
+    RSN_BAD_ALIGN = 4'd5,
+    RSN_BAD_LOOKS = 4'd6,
+    RSN_MODE_ABSENT = 4'd7,
+    RSN_RELEASED = 4'd8,
+    RSN_NR_MISMATCH = 4'd9,
+    RSN_BAD_TRIM = 4'd10,
+    RSN_BAD_FORMAT = 4'd11,
+    RSN_NO_JOB = 4'd12
+  } reason_t;
+
+  // Job completion status
+  typedef struct packed {
+    logic [1:0] err_resp;
+    logic nonfinite;
+    logic shift_sat;
+    logic slot_bad;
+    logic write_err;
+    logic read_err;
+    logic aborted;
+  } job_status_t;
+
+  typedef struct packed {
+    logic [15:0] tag;
+    logic [2:0] slot;
+    logic channel;
+    job_status_t status;
+    addr_t err_addr;
+    logic [31:0] slot_bad_count;
+    logic [31:0] nonfinite_count;
+  } job_record_t;
+
+  // Queue
+  localparam int QUEUE_DEPTH = 8;
+  typedef logic [2:0] slot_t;
+
+  // Pass control broadcast by the sequencer
+  typedef struct packed {
+    logic start;
+    logic stop;
+    pass_t pass;
+    slot_t slot;
+    job_prm_t prm;
+    ingest_cfg_t ring;
+  } pass_ctl_t;
+
+  // FFT configuration for one pass
+  typedef struct packed {
+    log2n_t log2_n;
+    logic inverse;
+  } fft_cfg_t;
+
+endpackage
