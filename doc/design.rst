@@ -49,6 +49,15 @@ from the cycle after ``start`` until it has finished its share of the pass,
 including the B responses of its writes. After ``stop`` each unit drops its
 work, drains what it owes to the memory port and clears ``busy``.
 
+``lip_seq`` registers ``busy`` and the ``lip_evt_if`` events once, and ends a
+pass when the registered ``busy`` is low in the second cycle after ``start`` or
+later. An error response must therefore reach ``lip_evt_if`` no later than the
+cycle in which the unit that issued the transfer drops ``busy``, so that it is
+charged to the right job. ``prm`` is copied from the job's queue slot at the
+clock edge that raises ``start``, and an UPDATE writes the slot at an edge too.
+An UPDATE that reaches ``lip_seq`` one cycle before ``start`` or later is
+therefore used from the following pass.
+
 Streams between units
 ---------------------
 

@@ -148,9 +148,12 @@ would overwrite a pulse that a job still needs, so it is dropped,
 ``OVERFLOWS`` counts one and ``IRQ_STATUS.OVERFLOWn`` is set. Its slot keeps
 its old samples and status word, so a job that reads the slot flags it.
 
-RP is the smallest P0 (compared relative to the channel's floor) among the
-channel's jobs whose raw pass has not completed. When there is none, RP is the
-floor. The floor is 0 after reset. It moves to P0 + N_p - L_sa of each job
+RP is the smallest P0 among the channel's jobs whose raw pass has not
+completed. When there is none, RP is the floor. Submission rejects a P0 behind
+RP, so every pending P0 lies less than 2^31 at or ahead of RP, and two of them
+are ordered by the sign of their difference modulo 2^32. The floor can pass a
+pending P0 (a firmware write, or the raw pass of an overlapping job), and that
+job keeps its pulses protected all the same. The floor is 0 after reset. It moves to P0 + N_p - L_sa of each job
 whose raw pass completes, and firmware can move it by writing
 ``CHn_RELEASE``. Every move of the floor is forward only: a value v is taken
 when (v - floor) mod 2^32 < 2^31 and ignored otherwise.
@@ -215,9 +218,10 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned addresses. Reserved bits read as 0
-and ignore writes. A write honours ``pstrb``. An access to an address not
-listed completes with ``pslverr`` and has no effect, and reads return 0.
-``pprot`` is ignored.
+and ignore writes. A write honours ``pstrb``, so a write with every strobe low
+changes nothing and sends no command. An access to an address not listed,
+including one that is not word-aligned, completes with ``pslverr`` and has no
+effect, and reads return 0. ``pprot`` is ignored.
 
 Global registers:
 
@@ -276,21 +280,25 @@ Global registers:
    * - 0x030
      - CH0_RELEASE
      - RW
-     - read: release point RP; write: move the floor forward
+     - read: release point RP; write: move the floor forward (bytes without
+       strobe are taken from RP)
    * - 0x034
      - CH1_RELEASE
      - RW
      - as CH0_RELEASE
 
 CMD bits are pulses. Writing several at once acts in the order SUBMIT, UPDATE,
-RESUME, ABORT. A SUBMIT or UPDATE result is available in the cycle after the
-APB write completes, so firmware can read it with its next access, and
-``DONE`` is cleared by the next SUBMIT or UPDATE.
+RESUME, ABORT. A SUBMIT or UPDATE result is in place two cycles after the
+APB write completes, which is in time for the next access. ``DONE`` of each
+result is cleared by the next request of its kind and set again with its
+result.
 
 ``STATUS.IDLE`` is 1 when nothing is outstanding on the memory port.
 ``STATUS.QUIESCED`` is ``CTRL.QUIESCE`` and IDLE. QUEUE_COUNT counts queued
 and active jobs. PASS is the active pass (0 none, 1 R, 2 A, 3 W, 4 B, 5 C, 6 D,
-7 T, 8 S1, 9 S2, 10 S3) and SLOT its job's slot. DONE_COUNT is the number of
+7 T, 8 S1, 9 S2, 10 S3) and SLOT its job's slot. A pass that waits to start
+(the raw pass waiting for ingest, for example) is shown already, and during a
+hold PASS shows the pass that has just finished. DONE_COUNT is the number of
 completion records waiting.
 
 .. list-table:: IRQ_STATUS bits
@@ -349,11 +357,11 @@ Channel registers, at 0x040 for channel 0 and 0x060 for channel 1:
    * - 0x08, 0x0C
      - CHn_RING_BASE_LO, _HI
      - RW
-     - byte address, 64-byte aligned, HI holds bits 39:32
+     - byte address, HI holds bits 39:32, bits 5:0 read as 0
    * - 0x10, 0x14
      - CHn_STATUS_BASE_LO, _HI
      - RW
-     - byte address, 64-byte aligned
+     - byte address, as the ring base
    * - 0x18
      - CHn_GAP_LIMIT
      - RW
@@ -513,9 +521,10 @@ only rewrites what changes from one job to the next. Ingest statistics, at
      - POWER_LO, _HI
      - sum of I*I + Q*Q
 
-Counters wrap and are cleared only by reset. A 64-bit value is read LO first:
-the read of LO captures the HI word of the same counter, and the next read of
-that HI word returns the captured value, so the pair is atomic.
+Counters wrap and are cleared only by reset. A 64-bit value is read LO first.
+The read of LO captures the HI word of the same counter, and that HI word
+always returns the value captured by the latest read of its own LO word, so the
+pair is atomic even with reads of other counters in between.
 
 Jobs
 ----
@@ -559,7 +568,7 @@ first failing check gives the reason:
      - AZ_START is below N_p
    * - BAD_FORMAT
      - 11
-     - FORMAT is a format the build supports
+     - FORMAT is a format the build supports (SLC only in both builds for now)
    * - BAD_ALIGN
      - 5
      - every base is 64-byte aligned, OUT_STRIDE is a multiple of 64 and at
@@ -579,10 +588,12 @@ too.
 UPDATE copies the staging geometry words (``JOB_GEO0`` to ``JOB_GEO15``) and
 ``JOB_AZ_START`` into the queued or active job in slot ``UPDATE_SLOT``. The new
 values are used from that job's next pass start. UPDATE to a slot that holds no
-job fails with NO_JOB (12).
+job fails with NO_JOB (12), and one whose AZ_START is not below the job's N_p
+fails with BAD_TRIM (10). A failed UPDATE changes nothing.
 
 A job with ``JOB_CTRL.HOLD`` holds after its raw pass, and with ``CTRL.STEP``
-set the sequencer holds after every pass. At a hold ``STATUS.HELD`` and
+set the sequencer holds after every pass but the last, whose end is the end of
+the job. At a hold ``STATUS.HELD`` and
 ``IRQ_STATUS.HOLD`` are set, every write of the finished pass has its B
 response, and memory reflects the pass exactly. RESUME continues with the next
 pass. RESUME while not held has no effect.
@@ -664,6 +675,13 @@ READ_ERR/WRITE_ERR, the response and the burst address of the first error, and
 sets ``IRQ_STATUS.JOB_ERROR``. The next queued job then starts. ABORTn also
 removes every queued job of channel n, each with a completion record marked
 ABORTED. The other channel's jobs and both ingest channels go on.
+
+The removed jobs end at once, in submission order, so their records come ahead
+of the record of an active job that the same ABORT stops. READ_ERR and
+WRITE_ERR are set for every kind of error response the job received up to its
+record, and ERR_RESP and the address belong to the first. ABORTED is set when
+ABORT stopped the job, also when an error response arrived in the same
+cycle.
 
 A non-finite sample reaching the output is written as it is and counted in
 ``DONE_NONFINITE``, once per complex sample whose real or imaginary part is an

@@ -1,0 +1,874 @@
+// lip_seq unit testbench
+module tb_seq;
+  import lip_pkg::*;
+
+  localparam int LOG2_N = 14;
+
+  typedef struct {
+    job_prm_t prm;
+    slot_t slot;
+    pass_t next;
+    bit raw_done;
+    bit stopping;
+    int slot_bad;
+    int nonfinite;
+    bit shift_sat;
+    // UPDATE bookkeeping: the geometry a start may load
+    bit update_open;
+    longint update_cycle;
+    logic [GEO_WORDS-1:0][31:0] geo_new;
+    index_t az_new;
+  } model_job_t;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  lip_job_if job ();
+  lip_pass_if pass ();
+  lip_evt_if evt ();
+  lip_ingest_if ingest ();
+
+  lip_seq #(
+      .BUILD (BUILD_RD),
+      .LOG2_N(LOG2_N)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job),
+      .pass(pass),
+      .evt(evt),
+      .ingest(ingest)
+  );
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(string what, longint got, longint want);
+    if (got == want) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: got %0h, want %0h (cycle %0d)", what, got, want, cycle);
+    end
+  endtask
+
+  task automatic expect_true(string what, bit condition);
+    check(what, longint'(condition), 1);
+  endtask
+
+  // Scoreboard state, written from the interface specification
+  model_job_t queue[$];
+  job_record_t records[$];
+  logic [31:0] floor_pt[2];
+  logic [31:0] model_rp[2];
+  int starts = 0;
+  int stops = 0;
+  int update_meetings = 0;
+
+  function automatic logic [31:0] further(logic [31:0] base, logic [31:0] value);
+    return (value - base < 32'h8000_0000) ? value : base;
+  endfunction
+
+  function automatic void update_rp();
+    for (int ch = 0; ch < 2; ch++) begin
+      bit found = 0;
+      logic [31:0] best = '0;
+      foreach (queue[i]) begin
+        if (queue[i].prm.channel == ch[0] && !queue[i].raw_done) begin
+          if (!found || (queue[i].prm.p0 - model_rp[ch]) < (best - model_rp[ch]))
+            best = queue[i].prm.p0;
+          found = 1;
+        end
+      end
+      model_rp[ch] = found ? best : floor_pt[ch];
+    end
+  endfunction
+
+  function automatic void push_record(model_job_t entry, bit aborted, job_status_t status,
+                                      addr_t err_addr);
+    job_record_t record;
+    record = '0;
+    record.tag = entry.prm.tag;
+    record.slot = entry.slot;
+    record.channel = entry.prm.channel;
+    record.status = status;
+    record.status.aborted = aborted;
+    record.status.slot_bad = entry.slot_bad != 0;
+    record.status.nonfinite = entry.nonfinite != 0;
+    record.status.shift_sat = entry.shift_sat;
+    record.err_addr = err_addr;
+    record.slot_bad_count = entry.slot_bad;
+    record.nonfinite_count = entry.nonfinite;
+    records.push_back(record);
+    if (records.size() > QUEUE_DEPTH) void'(records.pop_front());
+  endfunction
+
+  function automatic pass_t model_next(pass_t current);
+    unique case (current)
+      PASS_R:  return PASS_A;
+      PASS_A:  return PASS_W;
+      PASS_W:  return PASS_B;
+      PASS_B:  return PASS_C;
+      PASS_C:  return PASS_D;
+      default: return PASS_NONE;
+    endcase
+  endfunction
+
+  // Submission checks in the order of the specification
+  function automatic reason_t expect_reason(job_prm_t prm, log2n_t [1:0] ring_log2_nr);
+    int nr = 1 << prm.log2_nr;
+    int np = 1 << prm.log2_np;
+    if (prm.mode != MODE_RD) return RSN_MODE_ABSENT;
+    if (prm.log2_nr < 8 || prm.log2_nr > LOG2_N || prm.log2_np < 8 || prm.log2_np > LOG2_N)
+      return RSN_BAD_SIZE;
+    if (prm.log2_nr != ring_log2_nr[prm.channel]) return RSN_NR_MISMATCH;
+    if (prm.chirp_len % 4 != 0 || prm.chirp_len < 4 || prm.chirp_len > nr / 2) return RSN_BAD_CHIRP;
+    if (prm.aperture % 8 != 0 || prm.aperture >= np / 2) return RSN_BAD_APERTURE;
+    if (prm.az_start >= np) return RSN_BAD_TRIM;
+    if (prm.out_fmt != FMT_SLC) return RSN_BAD_FORMAT;
+    if (prm.work_base % 64 != 0 || prm.out_base % 64 != 0 || prm.rtable_base % 64 != 0 ||
+        prm.atable_base % 64 != 0 || prm.dce_base % 64 != 0 || prm.out_stride % 64 != 0 ||
+        longint'(prm.out_stride) < longint'(np - prm.aperture) * 8)
+      return RSN_BAD_ALIGN;
+    if (prm.p0 - model_rp[prm.channel] >= 32'h8000_0000) return RSN_RELEASED;
+    if (queue.size() >= QUEUE_DEPTH) return RSN_QUEUE_FULL;
+    return RSN_OK;
+  endfunction
+
+  // Unit stand-ins: busy from the cycle after start for a random time, and
+  // gone within a few cycles of stop
+  int busy_left[UNIT_COUNT];
+  bit stretch = 0;
+  bit stopped = 0;
+  int busy_max = 40;
+
+  always @(posedge clk) begin
+    for (int u = 0; u < UNIT_COUNT; u++) begin
+      if (!rst_n) begin
+        busy_left[u] <= 0;
+      end else if (pass.ctl.start) begin
+        busy_left[u] <= (u == UNIT_CT) ? $urandom_range(1, busy_max) : ($urandom_range(0, 3) == 0) ?
+            0 : $urandom_range(1, busy_max);
+      end else if (pass.ctl.stop) begin
+        busy_left[u] <= (busy_left[u] == 0) ? 0 : $urandom_range(1, 6);
+      end else if (busy_left[u] > 1 || (busy_left[u] == 1 && !(stretch && !stopped && u == UNIT_CT))) begin
+        busy_left[u] <= busy_left[u] - 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || pass.ctl.start) stopped <= 1'b0;
+    else if (pass.ctl.stop) stopped <= 1'b1;
+  end
+
+  always_comb begin
+    for (int u = 0; u < UNIT_COUNT; u++) pass.busy[u] = busy_left[u] != 0;
+  end
+
+  // Ingest stand-in
+  logic [1:0] done_valid = '0;
+  logic [31:0] done_count[2];
+  log2n_t [1:0] ring_log2_nr;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      ingest.cfg[ch] = '0;
+      ingest.cfg[ch].log2_nr = ring_log2_nr[ch];
+      ingest.cfg[ch].log2_slots = 5'(12 + ch);
+      ingest.cfg[ch].ring_base = 40'h10_0000_0000 * (ch + 1);
+      ingest.done_valid[ch] = done_valid[ch];
+      ingest.done_count[ch] = done_count[ch];
+    end
+  end
+
+  // Pass start monitor
+  logic [31:0] seg_last;
+  always @(posedge clk) begin
+    if (rst_n && pass.ctl.start) begin
+      starts++;
+      if (queue.size() == 0) begin
+        failed++;
+        $display("FAIL start with no job queued (cycle %0d)", cycle);
+      end else begin
+        model_job_t head;
+        head = queue[0];
+        check("start slot is the oldest job", pass.ctl.slot, head.slot);
+        check("start pass in program order", pass.ctl.pass, head.next);
+        check("start tag", pass.ctl.prm.tag, head.prm.tag);
+        check("start P0", pass.ctl.prm.p0, head.prm.p0);
+        check("start ring", pass.ctl.ring, ingest.cfg[head.prm.channel]);
+        check("start while no unit busy", pass.busy, 0);
+        if (pass.ctl.pass == PASS_W && !head.raw_done) begin
+          queue[0].raw_done = 1;
+          floor_pt[head.prm.channel] = further(
+            floor_pt[head.prm.channel],
+            head.prm.p0 + (32'd1 << head.prm.log2_np) - 32'(head.prm.aperture)
+          );
+          update_rp();
+        end
+        if (pass.ctl.pass == PASS_A) begin
+          seg_last = head.prm.p0 + (32'd1 << head.prm.log2_np) - 1;
+          expect_true("raw pass waits for ingest",
+                      done_valid[head.prm.channel] &&
+                      (done_count[head.prm.channel] - seg_last < 32'h8000_0000));
+        end
+
+        // Geometry is the old set or the new set, never a mix
+        if (head.update_open) begin
+          bit is_new;
+          bit is_old;
+          is_new = pass.ctl.prm.geo == head.geo_new && pass.ctl.prm.az_start == head.az_new;
+          is_old = pass.ctl.prm.geo == head.prm.geo && pass.ctl.prm.az_start == head.prm.az_start;
+          if (cycle >= head.update_cycle + 2) begin
+            expect_true("update applied by next start", is_new);
+          end else begin
+            expect_true("update old or new, never a mix", is_new || is_old);
+            update_meetings++;
+          end
+          if (is_new) begin
+            queue[0].prm.geo = head.geo_new;
+            queue[0].prm.az_start = head.az_new;
+            queue[0].update_open = 0;
+          end
+        end else begin
+          check("start geometry", pass.ctl.prm.geo == head.prm.geo, 1);
+          check("start az_start", pass.ctl.prm.az_start, head.prm.az_start);
+        end
+        queue[0].next = model_next(head.next);
+      end
+    end
+    if (rst_n && pass.ctl.stop) begin
+      stops++;
+      expect_true("stop only while active", job.active);
+    end
+  end
+
+  // Request helpers, driven between edges
+  task automatic pulse_submit(job_prm_t prm, reason_t want, string what);
+    reason_t expected;
+    expected = expect_reason(prm, ring_log2_nr);
+    check({what, " model agrees with the test"}, expected, want);
+    @(negedge clk);
+    job.stage = prm;
+    @(negedge clk);
+    job.submit = 1'b1;
+    @(negedge clk);
+    job.submit = 1'b0;
+    check({what, " done"}, job.submit_done, 1);
+    check({what, " reason"}, job.submit_reason, expected);
+    check({what, " ok"}, job.submit_ok, expected == RSN_OK);
+    if (job.submit_ok) begin
+      model_job_t entry;
+      entry.prm  = prm;
+      entry.slot = job.submit_slot;
+      entry.next = PASS_R;
+      foreach (queue[i]) begin
+        if (queue[i].slot == entry.slot) begin
+          failed++;
+          $display("FAIL %s: slot %0d already holds a job", what, entry.slot);
+        end
+      end
+      queue.push_back(entry);
+      update_rp();
+    end
+  endtask
+
+  function automatic job_prm_t base_job(logic channel, logic [31:0] p0, logic [15:0] tag);
+    job_prm_t prm;
+    prm = '0;
+    prm.tag = tag;
+    prm.channel = channel;
+    prm.mode = MODE_RD;
+    prm.out_fmt = FMT_SLC;
+    prm.log2_nr = 4'd10;
+    prm.log2_np = 4'd9;
+    prm.chirp_len = 15'd128;
+    prm.aperture = 15'd64;
+    prm.az_start = 14'd32;
+    prm.p0 = p0;
+    prm.work_base = 40'h01_0000_0000;
+    prm.out_base = 40'h02_0000_0000;
+    prm.out_stride = 32'd4096;
+    prm.rtable_base = 40'h03_0000_0040;
+    prm.atable_base = 40'h03_0001_0000;
+    prm.dce_base = 40'h04_0000_0000;
+    for (int i = 0; i < GEO_WORDS; i++) prm.geo[i] = {tag, 16'(i)};
+    return prm;
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic check_rp(string what);
+    wait_cycles(2);
+    check({what, " RP0"}, job.release_pt[0], model_rp[0]);
+    check({what, " RP1"}, job.release_pt[1], model_rp[1]);
+    check({what, " ingest RP0"}, ingest.release_pt[0], model_rp[0]);
+    check({what, " ingest RP1"}, ingest.release_pt[1], model_rp[1]);
+  endtask
+
+  task automatic release_write(int ch, logic [31:0] value);
+    @(negedge clk);
+    job.release_wr[ch]  = 1'b1;
+    job.release_val[ch] = value;
+    @(negedge clk);
+    job.release_wr = '0;
+    floor_pt[ch]   = further(floor_pt[ch], value);
+    update_rp();
+  endtask
+
+  // Queued jobs of the channel end at once in submission order, and an
+  // active job of the channel ends after its drain
+  task automatic abort(int ch);
+    model_job_t kept[$];
+    bit head_active;
+    @(negedge clk);
+    job.abort[ch] = 1'b1;
+    head_active   = job.active;
+    @(negedge clk);
+    job.abort = '0;
+    foreach (queue[i]) begin
+      if ((i == 0 && head_active) || queue[i].prm.channel != ch[0]) kept.push_back(queue[i]);
+      else push_record(queue[i], 1, '0, '0);
+    end
+    queue = kept;
+    update_rp();
+    if (head_active && queue.size() > 0 && queue[0].prm.channel == ch[0]) begin
+      finish_head(1, '0, '0, "aborted active job");
+    end
+  endtask
+
+  // Wait until the active job ends, then move it to the expected records
+  task automatic finish_head(bit aborted, job_status_t status, addr_t err_addr, string what);
+    int limit = 20000;
+    model_job_t head;
+    head = queue[0];
+    while (!(job.active && job.active_slot == head.slot) && limit > 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    while (job.active && job.active_slot == head.slot && limit > 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    expect_true({what, " ends"}, limit > 0);
+    void'(queue.pop_front());
+    push_record(head, aborted, status, err_addr);
+    update_rp();
+  endtask
+
+  task automatic check_records(string what);
+    int count;
+    wait_cycles(2);
+    count = records.size();
+    check({what, " record count"}, job.rec_count, count);
+    for (int i = 0; i < count; i++) begin
+      job_record_t want;
+      want = records.pop_front();
+      check($sformatf("%s record %0d valid", what, i), job.rec_valid, 1);
+      check($sformatf("%s record %0d tag", what, i), job.rec.tag, want.tag);
+      check($sformatf("%s record %0d slot", what, i), job.rec.slot, want.slot);
+      check($sformatf("%s record %0d channel", what, i), job.rec.channel, want.channel);
+      check($sformatf("%s record %0d status", what, i), job.rec.status, want.status);
+      check($sformatf("%s record %0d err addr", what, i), job.rec.err_addr, want.err_addr);
+      check($sformatf("%s record %0d slot bad", what, i), job.rec.slot_bad_count,
+            want.slot_bad_count);
+      check($sformatf("%s record %0d nonfinite", what, i), job.rec.nonfinite_count,
+            want.nonfinite_count);
+      @(negedge clk);
+      job.rec_pop = 1'b1;
+      @(negedge clk);
+      job.rec_pop = 1'b0;
+    end
+    check({what, " records empty"}, job.rec_valid, 0);
+  endtask
+
+  // Run every job in the model queue to its normal end
+  task automatic drain_normal(string what);
+    while (queue.size() > 0) begin
+      finish_head(0, '0, '0, what);
+    end
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    job.submit = 1'b0;
+    job.update = 1'b0;
+    job.update_slot = '0;
+    job.abort = '0;
+    job.resume = 1'b0;
+    job.step = 1'b0;
+    job.release_wr = '0;
+    job.release_val = '0;
+    job.rec_pop = 1'b0;
+    evt.slot_bad = 1'b0;
+    evt.shift_sat = 1'b0;
+    evt.nonfinite = '0;
+    evt.axi_err = 1'b0;
+    evt.axi_err_write = 1'b0;
+    evt.axi_err_resp = RESP_OKAY;
+    evt.axi_err_addr = '0;
+    stretch = 0;
+    queue.delete();
+    records.delete();
+    floor_pt = '{0, 0};
+    model_rp = '{0, 0};
+    done_valid = '0;
+    done_count = '{0, 0};
+    ring_log2_nr = {4'd10, 4'd10};
+    wait_cycles(3);
+    rst_n = 1'b1;
+  endtask
+
+  // Every check and its reason code, then queue full
+  task automatic test_validation();
+    job_prm_t prm;
+    stretch = 1;
+    pulse_submit(base_job(0, 100, 16'h0001), RSN_OK, "valid job");
+    prm = base_job(0, 100, 2);
+    prm.mode = MODE_CS;
+    prm.log2_nr = 4'd3;
+    pulse_submit(prm, RSN_MODE_ABSENT, "CS mode, first check wins");
+    prm = base_job(0, 100, 3);
+    prm.log2_nr = 4'd7;
+    pulse_submit(prm, RSN_BAD_SIZE, "N_r 128");
+    prm = base_job(1, 100, 4);
+    prm.log2_np = 4'd15;
+    pulse_submit(prm, RSN_BAD_SIZE, "N_p 32768");
+    prm = base_job(1, 100, 5);
+    prm.log2_nr = 4'd11;
+    prm.chirp_len = 15'd3;
+    pulse_submit(prm, RSN_NR_MISMATCH, "N_r differs from ring");
+    prm = base_job(1, 100, 6);
+    prm.chirp_len = 15'd516;
+    pulse_submit(prm, RSN_BAD_CHIRP, "chirp above N_r/2");
+    prm.chirp_len = 15'd0;
+    pulse_submit(prm, RSN_BAD_CHIRP, "chirp zero");
+    prm.chirp_len = 15'd6;
+    pulse_submit(prm, RSN_BAD_CHIRP, "chirp not multiple of 4");
+    prm.chirp_len = 15'd512;
+    prm.aperture  = 15'd256;
+    pulse_submit(prm, RSN_BAD_APERTURE, "aperture N_p/2");
+    prm.aperture = 15'd12;
+    pulse_submit(prm, RSN_BAD_APERTURE, "aperture not multiple of 8");
+    prm.aperture = 15'd248;
+    prm.az_start = 14'd512;
+    pulse_submit(prm, RSN_BAD_TRIM, "AZ_START N_p");
+    prm.az_start = 14'd511;
+    prm.out_fmt  = FMT_POWER_FP32;
+    pulse_submit(prm, RSN_BAD_FORMAT, "power format");
+    prm.out_fmt  = FMT_SLC;
+    prm.dce_base = 40'h4_0000_0020;
+    pulse_submit(prm, RSN_BAD_ALIGN, "DCE base");
+    prm.dce_base   = 40'h4_0000_0000;
+    prm.out_stride = 32'd2048 - 32'd64;
+    pulse_submit(prm, RSN_BAD_ALIGN, "stride below (N_p - L_sa) * 8");
+    prm.out_stride = 32'd2112;
+    pulse_submit(prm, RSN_OK, "stride at (N_p - L_sa) * 8");
+    prm = base_job(0, 99, 7);
+    pulse_submit(prm, RSN_RELEASED, "P0 behind RP");
+    prm.p0 = 32'h8000_0064;
+    pulse_submit(prm, RSN_RELEASED, "P0 2^31 ahead of RP");
+    for (int i = 0; i < 6; i++) pulse_submit(base_job(i % 2, 200 + i, 16'(16 + i)), RSN_OK, "fill");
+    check("queue count full", job.queue_count, 8);
+    pulse_submit(base_job(1, 300, 16'h20), RSN_QUEUE_FULL, "queue full");
+    prm = base_job(1, 300, 16'h21);
+    prm.log2_np = 4'd4;
+    pulse_submit(prm, RSN_BAD_SIZE, "bad job with a full queue");
+    check("queue unchanged by rejects", job.queue_count, 8);
+
+    // Random stage contents near every limit, while the queue changes
+    abort(1);
+    for (int n = 0; n < 300; n++) begin
+      prm = base_job(1'($urandom_range(0, 1)), $urandom_range(0, 400), 16'(n + 100));
+      prm.mode = job_mode_t'($urandom_range(0, 15) == 0);
+      prm.log2_nr = 4'($urandom_range(0, 15) == 0 ? $urandom_range(0, 15) : 10);
+      prm.log2_np = 4'($urandom_range(7, 15));
+      prm.chirp_len = 15'($urandom_range(0, 600));
+      prm.aperture = 15'(8 * $urandom_range(0, 70) + ($urandom_range(0, 7) == 0));
+      prm.az_start = 14'($urandom_range(0, 1 << prm.log2_np));
+      prm.out_fmt = out_fmt_t'($urandom_range(0, 15) == 0 ? $urandom_range(0, 3) : 0);
+      prm.atable_base[5:0] = 6'($urandom_range(0, 15) == 0 ? $urandom_range(0, 63) : 0);
+      prm.out_stride = 32'(64 * $urandom_range(0, 300));
+      pulse_submit(prm, expect_reason(prm, ring_log2_nr), "random");
+      if ($urandom_range(0, 7) == 0) abort($urandom_range(0, 1));
+      if ($urandom_range(0, 15) == 0) release_write($urandom_range(0, 1), $urandom_range(0, 600));
+    end
+    abort(0);
+    abort(1);
+    stretch = 0;
+    check_rp("after validation");
+    check_records("validation");
+  endtask
+
+  // Jobs of both channels in submission order, with the raw pass waiting for ingest
+  task automatic test_order();
+    job_prm_t prm;
+    logic [31:0] last_pulse;
+    busy_max = 30;
+    pulse_submit(base_job(0, 1000, 16'hA0), RSN_OK, "order job 0");
+    pulse_submit(base_job(1, 5000, 16'hA1), RSN_OK, "order job 1");
+    pulse_submit(base_job(0, 1448, 16'hA2), RSN_OK, "order job 2");
+    check_rp("three queued");
+    check("RP0 is the smallest pending P0", job.release_pt[0], 1000);
+
+    // Ingest sits one pulse short of job 0's segment
+    last_pulse = 1000 + 512 - 1;
+    done_valid[0] = 1'b1;
+    done_count[0] = last_pulse - 1;
+    wait_cycles(400);
+    check("raw pass held back", job.active_pass, PASS_A);
+    check("no job behind overtakes", job.active_slot, queue[0].slot);
+
+    // Status events land on the active job
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      evt.slot_bad  = 1'b1;
+      evt.nonfinite = 2'b11;
+      @(negedge clk);
+      evt.slot_bad  = 1'b0;
+      evt.nonfinite = 2'b00;
+    end
+    queue[0].slot_bad = 3;
+    queue[0].nonfinite = 6;
+    done_count[0] = last_pulse;
+    finish_head(0, '0, '0, "order job 0");
+
+    // Job 1 waits for a count that wraps through zero
+    done_valid[1] = 1'b1;
+    done_count[1] = 32'hFFFF_FFF0;
+    wait_cycles(300);
+    check("job 1 waits across the wrap", job.active_pass, PASS_A);
+    done_count[1] = 5000 + 600;
+    @(negedge clk);
+    evt.shift_sat = 1'b1;
+    @(negedge clk);
+    evt.shift_sat = 1'b0;
+    queue[0].shift_sat = 1;
+    finish_head(0, '0, '0, "order job 1");
+    done_count[0] = 32'd100_000;
+    finish_head(0, '0, '0, "order job 2");
+    check_rp("order done");
+    check("floor after job 2", job.release_pt[0], 1448 + 512 - 64);
+    check_records("order");
+  endtask
+
+  // HOLD after the raw pass, STEP after every pass, RESUME only while held
+  task automatic test_holds();
+    job_prm_t prm;
+    int starts0;
+    done_valid = 2'b11;
+    done_count = '{32'd100_000, 32'd100_000};
+    prm = base_job(1, 6000, 16'hB0);
+    prm.hold_raw = 1'b1;
+    @(negedge clk);
+    job.resume = 1'b1;
+    @(negedge clk);
+    job.resume = 1'b0;
+    pulse_submit(prm, RSN_OK, "hold job");
+    wait (job.hold_event);
+    @(negedge clk);
+    check("held after raw pass", job.held, 1);
+    check("held pass is A", job.active_pass, PASS_A);
+    starts0 = starts;
+    wait_cycles(200);
+    check("no start while held", starts, starts0);
+    @(negedge clk);
+    job.resume = 1'b1;
+    @(negedge clk);
+    job.resume = 1'b0;
+    wait_cycles(3);
+    check("resumed", job.held, 0);
+    finish_head(0, '0, '0, "hold job");
+
+    // STEP holds after every pass but the last
+    @(negedge clk);
+    job.step = 1'b1;
+    pulse_submit(base_job(0, 6500, 16'hB1), RSN_OK, "step job");
+    for (int p = 0; p < 5; p++) begin
+      int guard = 0;
+      while (!job.held && guard < 5000) begin
+        @(negedge clk);
+        guard++;
+      end
+      check($sformatf("step hold %0d", p), job.held, 1);
+      starts0 = starts;
+      wait_cycles(50);
+      check($sformatf("step hold %0d keeps still", p), starts, starts0);
+      @(negedge clk);
+      job.resume = 1'b1;
+      @(negedge clk);
+      job.resume = 1'b0;
+      wait_cycles(2);
+    end
+    finish_head(0, '0, '0, "step job");
+    job.step = 1'b0;
+    check_records("holds");
+  endtask
+
+  // UPDATE around a pass start: old or new set, and new from the next start
+  task automatic test_update();
+    done_valid = 2'b11;
+    done_count = '{32'd100_000, 32'd100_000};
+    busy_max   = 12;
+    for (int offset = 0; offset < 24; offset++) begin
+      job_prm_t prm;
+      job_prm_t staged;
+      prm = base_job(offset % 2, 10_000 + 600 * offset, 16'(16'hC0 + offset));
+      pulse_submit(prm, RSN_OK, "update job");
+      wait (pass.ctl.start && pass.ctl.pass == PASS_B);
+      @(negedge clk);
+      wait_cycles(offset);
+      staged = prm;
+      for (int i = 0; i < GEO_WORDS; i++) staged.geo[i] = $urandom;
+      staged.az_start = 14'($urandom_range(0, 511));
+      staged.p0 = 32'hFFFF_0000;
+      job.stage = staged;
+      job.update_slot = queue[0].slot;
+      job.update = 1'b1;
+      queue[0].update_open = 1;
+      queue[0].update_cycle = cycle;
+      queue[0].geo_new = staged.geo;
+      queue[0].az_new = staged.az_start;
+      @(negedge clk);
+      job.update = 1'b0;
+      check("update ok", job.update_ok, 1);
+      check("update reason", job.update_reason, RSN_OK);
+      finish_head(0, '0, '0, "update job");
+    end
+    expect_true("an update met a pass start", update_meetings > 0);
+
+    // UPDATE to an empty slot and with AZ_START past N_p
+    @(negedge clk);
+    job.update_slot = 3'd5;
+    job.update = 1'b1;
+    @(negedge clk);
+    job.update = 1'b0;
+    check("update empty slot", job.update_reason, RSN_NO_JOB);
+    check("update empty slot ok", job.update_ok, 0);
+    stretch = 1;
+    pulse_submit(base_job(0, 30000, 16'hCF), RSN_OK, "update trim job");
+    @(negedge clk);
+    job.stage.az_start = 14'd600;
+    job.update_slot = queue[0].slot;
+    job.update = 1'b1;
+    @(negedge clk);
+    job.update = 1'b0;
+    check("update AZ_START past N_p", job.update_reason, RSN_BAD_TRIM);
+    stretch = 0;
+    finish_head(0, '0, '0, "update trim job");
+    check_records("update");
+  endtask
+
+  // Release points with interleaved jobs on one segment, then abort and recovery
+  task automatic test_release();
+    job_prm_t prm;
+    done_valid = 2'b11;
+    done_count = '{32'd0, 32'd0};
+    release_write(0, 50_000);
+    release_write(1, 50_000);
+    check_rp("floor moved");
+    release_write(0, 40_000);
+    check_rp("backward write ignored");
+    pulse_submit(base_job(0, 60_000, 16'hD0), RSN_OK, "segment job ch0");
+    pulse_submit(base_job(1, 60_000, 16'hD1), RSN_OK, "segment job ch1");
+    pulse_submit(base_job(0, 60_000, 16'hD2), RSN_OK, "same segment ch0 again");
+    pulse_submit(base_job(0, 60_200, 16'hD3), RSN_OK, "overlapping ch0 job");
+    check_rp("interleaved submitted");
+    done_count = '{32'd61_000, 32'd61_000};
+    finish_head(0, '0, '0, "segment job ch0");
+    check_rp("first ch0 job done");
+    check("RP0 held by the second job on the segment", job.release_pt[0], 60_000);
+    finish_head(0, '0, '0, "segment job ch1");
+    check_rp("ch1 job done");
+    finish_head(0, '0, '0, "second ch0 job");
+    check_rp("second ch0 job done");
+    check("RP0 held by the overlapping job", job.release_pt[0], 60_200);
+    finish_head(0, '0, '0, "overlapping ch0 job");
+    check_rp("all segment jobs done");
+    check("RP0 at next segment", job.release_pt[0], 60_200 + 512 - 64);
+
+    // A floor that passes a pending P0 leaves that job protected
+    stretch = 1;
+    pulse_submit(base_job(0, 70_000, 16'hD4), RSN_OK, "guarded job");
+    pulse_submit(base_job(0, 85_000, 16'hD5), RSN_OK, "later job");
+    release_write(0, 80_000);
+    check_rp("floor past pending jobs");
+    check("RP0 stays at the pending job", job.release_pt[0], 70_000);
+
+    // Abort, then recovery by a firmware write
+    abort(0);
+    stretch = 0;
+    check_rp("after abort");
+    prm = base_job(0, 79_000, 16'hD6);
+    pulse_submit(prm, RSN_RELEASED, "P0 behind the recovered floor");
+    release_write(0, 90_000);
+    check_rp("recovered");
+    pulse_submit(base_job(0, 90_000, 16'hD7), RSN_OK, "after recovery");
+    done_count[0] = 100_000;
+    finish_head(0, '0, '0, "after recovery");
+
+    // A firmware write around the end of a raw pass, floor takes the further value
+    busy_max = 3;
+    for (int offset = 0; offset < 4; offset++) begin
+      logic [31:0] p0;
+      p0 = 200_000 + 1000 * offset;
+      pulse_submit(base_job(1, p0, 16'(16'hD8 + offset)), RSN_OK, "race job");
+      done_count[1] = p0 + 10_000;
+      wait (pass.ctl.start && pass.ctl.pass == PASS_A);
+      stretch = 1;
+      wait_cycles(5);
+      stretch = 0;
+      wait_cycles(offset);
+      release_write(1, p0 + 300 + 200 * (offset % 2));
+      finish_head(0, '0, '0, "race job");
+      check_rp("raw end against write");
+    end
+    check_records("release");
+  endtask
+
+  // Error stop and abort with queued jobs
+  task automatic test_stops();
+    int stops0;
+    done_valid = 2'b11;
+    done_count = '{32'd1_000_000, 32'd1_000_000};
+    busy_max = 25;
+    stops0 = stops;
+    pulse_submit(base_job(0, 300_000, 16'hE0), RSN_OK, "error job");
+    pulse_submit(base_job(1, 300_000, 16'hE1), RSN_OK, "clean job");
+    wait (pass.ctl.start && pass.ctl.pass == PASS_B);
+    stretch = 1;
+    wait_cycles(3);
+    @(negedge clk);
+    evt.axi_err = 1'b1;
+    evt.axi_err_write = 1'b0;
+    evt.axi_err_resp = RESP_SLVERR;
+    evt.axi_err_addr = 40'h12_3456_7840;
+    @(negedge clk);
+    evt.axi_err_write = 1'b1;
+    evt.axi_err_resp  = RESP_DECERR;
+    evt.axi_err_addr  = 40'h99_0000_0000;
+    @(negedge clk);
+    evt.axi_err = 1'b0;
+    wait_cycles(4);
+    check("stop pulsed", stops - stops0, 1);
+    stretch = 0;
+    finish_head(0, job_status_t'({RESP_SLVERR, 6'b000110}), 40'h12_3456_7840, "error job");
+    finish_head(0, '0, '0, "clean job");
+
+    // ABORT of the active channel removes its queued jobs first
+    pulse_submit(base_job(0, 310_000, 16'hE2), RSN_OK, "abort active");
+    pulse_submit(base_job(1, 310_000, 16'hE3), RSN_OK, "other channel");
+    pulse_submit(base_job(0, 311_000, 16'hE4), RSN_OK, "abort queued 1");
+    pulse_submit(base_job(0, 312_000, 16'hE5), RSN_OK, "abort queued 2");
+    wait (pass.ctl.start && pass.ctl.pass == PASS_C);
+    stretch = 1;
+    abort(0);
+    check("stop for abort", stops - stops0, 2);
+    stretch = 0;
+    finish_head(0, '0, '0, "other channel survives");
+
+    // ABORT of a channel with no active job, and an ABORT before a job starts
+    stretch = 1;
+    pulse_submit(base_job(1, 320_000, 16'hE6), RSN_OK, "runs");
+    pulse_submit(base_job(0, 320_000, 16'hE7), RSN_OK, "queued ch0");
+    abort(0);
+    stretch = 0;
+    finish_head(0, '0, '0, "runs");
+    check_records("stops");
+    check("queue empty", job.queue_count, 0);
+  endtask
+
+  // Record FIFO overflow keeps the newest eight
+  task automatic test_records();
+    stretch = 1;
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 7; i++) begin
+        pulse_submit(base_job(1, 400_000 + 10 * i, 16'(16'hF0 + 8 * round + i)), RSN_OK, "fill");
+      end
+      abort(1);
+    end
+    stretch = 0;
+    check("record FIFO full", job.rec_count, 8);
+
+    // A pop with nothing waiting has no effect
+    check_records("overflow");
+    @(negedge clk);
+    job.rec_pop = 1'b1;
+    @(negedge clk);
+    job.rec_pop = 1'b0;
+    check("pop on empty", job.rec_count, 0);
+  endtask
+
+  // Reset in mid-traffic, then a SUBMIT in the first cycle after
+  task automatic test_reset();
+    stretch = 1;
+    pulse_submit(base_job(0, 500_000, 16'h1F0), RSN_OK, "before reset");
+    pulse_submit(base_job(1, 500_000, 16'h1F1), RSN_OK, "before reset");
+    wait_cycles(10);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    stretch = 0;
+    @(negedge clk);
+    job.stage  = base_job(0, 7, 16'h1F2);
+    job.submit = 1'b1;
+    @(negedge clk);
+    check("queue cleared in reset", job.queue_count, 0);
+    check("records cleared in reset", job.rec_count, 0);
+    check("RP cleared", job.release_pt[0], 0);
+    rst_n = 1'b1;
+    @(negedge clk);
+    job.submit = 1'b0;
+    check("submit in first cycle after reset", job.submit_ok, 1);
+    queue.delete();
+    records.delete();
+    floor_pt = '{0, 0};
+    model_rp = '{0, 0};
+    begin
+      model_job_t entry;
+      entry.prm  = base_job(0, 7, 16'h1F2);
+      entry.slot = job.submit_slot;
+      entry.next = PASS_R;
+      queue.push_back(entry);
+      update_rp();
+    end
+    done_count[0] = 1000;
+    finish_head(0, '0, '0, "after reset");
+    check_records("reset");
+  endtask
+
+  initial begin
+    do_reset();
+    $display("tb_seq: validation");
+    test_validation();
+    $display("tb_seq: order");
+    test_order();
+    $display("tb_seq: holds");
+    test_holds();
+    $display("tb_seq: update");
+    test_update();
+    $display("tb_seq: release");
+    test_release();
+    $display("tb_seq: stops");
+    test_stops();
+    $display("tb_seq: records");
+    test_records();
+    $display("tb_seq: reset");
+    test_reset();
+    $display("tb_seq: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_seq failed");
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $fatal(1, "tb_seq: timeout");
+  end
+
+endmodule

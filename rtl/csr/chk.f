@@ -1,0 +1,1 @@
+rtl/csr/lip_csr_chk.sv

@@ -1,0 +1,1 @@
+rtl/seq/lip_seq_chk.sv

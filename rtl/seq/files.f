@@ -1,0 +1,2 @@
+rtl/seq/lip_seq_rec.sv
+rtl/seq/lip_seq.sv
