@@ -664,6 +664,52 @@ real part at the lower address.
 The work buffer takes (N_r - N_c) * N_p * 8 bytes. Only cell pairs below
 (N_r - N_c)/2 are written.
 
+Doppler centroid results
+------------------------
+
+During pass A the block correlates every raw sample with the sample of the
+same range cell one pulse earlier, so that firmware can estimate the Doppler
+centroid at the hold after pass A. The range line is cut into blocks of 64
+cells, block b holding cells 64b to 64b + 63, which gives N_r/64 blocks per
+job. With x_p[r] = I + jQ the raw sample of pulse p and cell r, as read from
+the ring (zero-filled pulses included), each block gets the lag-one sum
+
+.. code-block:: text
+
+   C_b = sum over p = 1 .. N_p - 1 and r = 64b .. 64b + 63 of x_p[r] * conj(x_{p-1}[r])
+
+so Re C_b adds I_p I_{p-1} + Q_p Q_{p-1} and Im C_b adds
+Q_p I_{p-1} - I_p Q_{p-1} for every cell of the block and every pulse after
+the first. The products and sums are exact integer arithmetic on the int16
+values. Each part is held as a 64-bit two's complement number and wraps modulo
+2^64, although at the largest segment no sum can exceed 2^51 in magnitude.
+The centroid follows from the phase of C_b, as f_dc = PRF arg(C_b) / 2 pi up
+to the ambiguity number.
+
+.. list-table:: Results of block b at ``JOB_DCE_BASE``
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Content
+   * - 16b
+     - 8
+     - Re C_b, little-endian
+   * - 16b + 8
+     - 8
+     - Im C_b, little-endian
+
+The results take N_r/4 bytes (64 bytes at N_r = 256, 4 KB at N_r = 16,384).
+Every RD job writes them after the last sample of its pass A, with write ID
+4, in INCR bursts of whole beats with every strobe set, split at 4 KB
+boundaries. Pass A ends only after each of these bursts has its B response,
+so the results are in memory at the hold. The result area must not overlap
+the ring or the work buffer, because the order of these writes against the
+work-buffer writes of the same pass is free.
+
+A job stopped during pass A leaves the result area undefined. Bursts whose
+address was already issued are completed, and no further burst follows.
+
 Errors and stops
 ----------------
 

@@ -159,17 +159,7 @@ module lip_top
 
   // Units not present in this build report idle
   assign pass_bus.busy[UNIT_RCMC] = 1'b0;
-  assign pass_bus.busy[UNIT_DCE] = 1'b0;
   assign evt.shift_sat = 1'b0;
-
-  // lip_dce is not built yet, so its write port stays idle
-  assign wr_dce.aw_valid = 1'b0;
-  assign wr_dce.aw_addr = '0;
-  assign wr_dce.aw_len = '0;
-  assign wr_dce.w_valid = 1'b0;
-  assign wr_dce.w_data = '0;
-  assign wr_dce.w_strb = '0;
-  assign wr_dce.w_last = 1'b0;
 
   lip_csr #(
       .BUILD(BUILD),
@@ -341,6 +331,17 @@ module lip_top
       .table_in(phgen_table),
       .chirp(phgen_chirp),
       .phasor(phasor)
+  );
+
+  lip_dce #(
+      .LOG2_N(LOG2_N)
+  ) u_dce (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass(pass_bus),
+      .busy(pass_bus.busy[UNIT_DCE]),
+      .raw(raw_tap),
+      .wr(wr_dce)
   );
 
   lip_out #(

@@ -22,4 +22,5 @@ rtl/if/lip_raw_if.sv
 -f rtl/spmul/files.f
 -f rtl/phgen/files.f
 -f rtl/out/files.f
+-f rtl/dce/files.f
 rtl/lip_top.sv

@@ -508,10 +508,7 @@ static void correlate_raw(struct lip_model *model, const uint32_t *previous,
     unsigned n = lip_job_range_cells(&model->job);
     unsigned r;
 
-    /*
-     * Sum of x[p] * conj(x[p-1]) per 64-cell block over every range cell.
-     * The definition is provisional until the DCE results are specified.
-     */
+    /* Sum of x[p] * conj(x[p-1]) per 64-cell block over every range cell */
     for (r = 0; r < n; r++) {
         int64_t i0 = (int16_t)(previous[r] & 0xFFFFu);
         int64_t q0 = (int16_t)(previous[r] >> 16);

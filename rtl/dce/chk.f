@@ -1,0 +1,1 @@
+rtl/dce/lip_dce_chk.sv

@@ -1,0 +1,216 @@
+// Raw tap, write port and busy rules of lip_dce
+module lip_dce_chk
+  import lip_pkg::*;
+#(
+    parameter int LOG2_N = LOG2_N_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic   start,
+    input logic   stop,
+    input log2n_t log2_nr,
+    input logic   busy,
+
+    input logic              raw_valid,
+    input logic              raw_last,
+    input logic              raw_eop,
+    input logic              taking,
+    input logic [LOG2_N-1:0] cell_count,
+
+    input logic     aw_valid,
+    input logic     aw_ready,
+    input addr_t    aw_addr,
+    input axi_len_t aw_len,
+    input logic     w_valid,
+    input logic     w_ready,
+    input beat_t    w_data,
+    input strb_t    w_strb,
+    input logic     w_last,
+    input logic     b_valid,
+
+    input logic              line_re,
+    input logic [LOG2_N-1:0] line_raddr,
+    input logic              line_we,
+    input logic [LOG2_N-1:0] line_waddr,
+
+    input logic push,
+    input logic fifo_in_ready,
+    input logic acc_re,
+    input logic acc_we,
+    input logic [LOG2_N-7:0] acc_raddr,
+    input logic [LOG2_N-7:0] acc_waddr
+);
+
+  localparam int OPEN_W = 8;
+
+  log2n_t nr_log2;
+  logic eop_seen;
+  logic [OPEN_W-1:0] bursts_open;
+  logic [OPEN_W-1:0] b_owed;
+  axi_len_t w_expected_len;
+  logic w_expected_valid;
+  axi_len_t w_beat;
+  axi_len_t aw_len_queue[$];
+
+  // Pass tracking
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nr_log2  <= log2n_t'(LOG2_N_MIN);
+      eop_seen <= 1'b0;
+    end else begin
+      if (start && !busy) begin
+        nr_log2  <= log2_nr;
+        eop_seen <= 1'b0;
+      end else if (taking && raw_eop) begin
+        eop_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Bursts whose W beats are still owed, and bursts waiting for B
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_len_queue.delete();
+      bursts_open <= '0;
+      b_owed <= '0;
+      w_beat <= '0;
+    end else begin
+      if (aw_valid && aw_ready) aw_len_queue.push_back(aw_len);
+      if (w_valid && w_ready) begin
+        if (w_last) begin
+          void'(aw_len_queue.pop_front());
+          w_beat <= '0;
+        end else begin
+          w_beat <= w_beat + axi_len_t'(1);
+        end
+      end
+      bursts_open <= bursts_open + OPEN_W'(aw_valid && aw_ready) -
+          OPEN_W'(w_valid && w_ready && w_last);
+      b_owed <= b_owed + OPEN_W'(aw_valid && aw_ready) - OPEN_W'(b_valid);
+    end
+  end
+
+  always_comb begin
+    w_expected_valid = aw_len_queue.size() != 0;
+    w_expected_len   = w_expected_valid ? aw_len_queue[0] : '0;
+  end
+
+  // Pass control
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start && !stop && !busy |=> busy);
+
+  a_size_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> log2_nr >= log2n_t'(LOG2_N_MIN) && log2_nr <= log2n_t'(LOG2_N));
+
+  // Raw tap, one pulse of N_r samples at a time
+  a_last_at_line_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taking |-> raw_last == (32'(cell_count) == (32'd1 << nr_log2) - 32'd1));
+
+  a_eop_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n) taking && raw_eop |-> raw_last);
+
+  a_nothing_after_eop :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && eop_seen |-> !raw_valid);
+
+  // Write handshakes
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !aw_ready |=> aw_valid && $stable(
+      aw_addr
+  ) && $stable(
+      aw_len
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ) && $stable(
+      w_strb
+  ) && $stable(
+      w_last
+  ));
+
+  a_aw_beat_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_addr[4:0] == '0);
+
+  a_no_page_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid |-> 32'(aw_addr[11:0]) + (32'(aw_len) + 32'd1) * BEAT_BYTES <= PAGE_BYTES);
+
+  a_full_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> &w_strb);
+
+  // One burst's beats
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_expected_valid);
+
+  a_w_last_on_burst_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid && w_expected_valid |-> w_last == (w_beat == w_expected_len));
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_owed != '0);
+
+  // Busy falls only with nothing outstanding
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !aw_valid && !w_valid);
+
+  a_busy_falls_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      busy
+  ) |-> bursts_open == '0 && b_owed == '0);
+
+  // Internal queues and RAM ports
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_in_ready);
+
+  a_line_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_re && line_we |-> line_raddr != line_waddr);
+
+  a_acc_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_re && acc_we |-> acc_raddr != acc_waddr);
+
+endmodule
+
+bind lip_dce lip_dce_chk #(
+    .LOG2_N(LOG2_N)
+) u_dce_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .stop(stop),
+    .log2_nr(pass.ctl.prm.log2_nr),
+    .busy(busy),
+    .raw_valid(raw.valid),
+    .raw_last(raw.last),
+    .raw_eop(raw.eop),
+    .taking(taking),
+    .cell_count(cell_count),
+    .aw_valid(wr.aw_valid),
+    .aw_ready(wr.aw_ready),
+    .aw_addr(wr.aw_addr),
+    .aw_len(wr.aw_len),
+    .w_valid(wr.w_valid),
+    .w_ready(wr.w_ready),
+    .w_data(wr.w_data),
+    .w_strb(wr.w_strb),
+    .w_last(wr.w_last),
+    .b_valid(wr.b_valid),
+    .line_re(in_valid),
+    .line_raddr(in_tap.pos.cell_index),
+    .line_we(line_valid),
+    .line_waddr(line_tap.pos.cell_index),
+    .push(push),
+    .fifo_in_ready(fifo_in_ready),
+    .acc_re(acc_re),
+    .acc_waddr(acc_waddr),
+    .acc_raddr(acc_raddr),
+    .acc_we(acc_we)
+);
