@@ -109,8 +109,9 @@ next (the last accepted count plus one) and d = (count - E) mod 2^32.
 
 A pulse with fewer samples than N_r (the channel's ``CHn_CFG.LOG2_NR``) is
 padded with zeros and flagged PADDED, and ``SHORT`` counts one. Samples beyond
-N_r are discarded, the pulse is flagged TRUNCATED and ``LONG`` counts one. The
-mean and power statistics count the samples received, not the padding.
+N_r are discarded, the pulse is flagged TRUNCATED and ``LONG`` counts one.
+SAMPLES and the mean and power sums cover the samples written to the ring
+from received pulses, so neither padding nor samples beyond N_r count.
 
 Ring and slot status
 --------------------
@@ -474,10 +475,11 @@ only rewrites what changes from one job to the next. Ingest statistics, at
      - Meaning
    * - 0x00, 0x04
      - PULSES_LO, _HI
-     - pulses written to the ring
+     - received pulses written to the ring (zero-filled ones are in
+       GAP_PULSES)
    * - 0x08, 0x0C
      - SAMPLES_LO, _HI
-     - samples received in written pulses
+     - received samples written to the ring
    * - 0x10
      - GAP_EVENTS
      - gaps filled

@@ -1,0 +1,498 @@
+// Unit testbench of lip_ingest: both channels against AXI write slaves with
+// random backpressure, checked against the model in tb_ingest_model_pkg
+module tb_ingest;
+  import lip_pkg::*;
+  import tb_ingest_model_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   passed;
+  int   failed;
+  int   batches = 8;
+
+  always #1.5 clk = !clk;
+
+  lip_axis_if axis0 ();
+  lip_axis_if axis1 ();
+  lip_wr_if wr0 ();
+  lip_wr_if wr1 ();
+  lip_ingest_if ctl ();
+
+  lip_ingest #(
+      .BUILD (BUILD_RD),
+      .LOG2_N(12)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axis0(axis0),
+      .axis1(axis1),
+      .wr0  (wr0),
+      .wr1  (wr1),
+      .ctl  (ctl)
+  );
+
+  tb_digitizer u_dig0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(ctl.cfg[0].enable),
+      .axis(axis0)
+  );
+
+  tb_digitizer u_dig1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(ctl.cfg[1].enable),
+      .axis(axis1)
+  );
+
+  tb_axi_wr_mem u_mem0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr(wr0)
+  );
+
+  tb_axi_wr_mem u_mem1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr(wr1)
+  );
+
+  tb_ingest_order u_order0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(ctl.cfg[0]),
+      .wr(wr0),
+      .last_count(ctl.stat[0].last_count),
+      .last_valid(ctl.stat[0].last_valid)
+  );
+
+  tb_ingest_order u_order1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(ctl.cfg[1]),
+      .wr(wr1),
+      .last_count(ctl.stat[1].last_count),
+      .last_valid(ctl.stat[1].last_valid)
+  );
+
+  // The first cycle after reset takes a beat
+  logic rst_q;
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (rst_n && !rst_q && !(axis0.tready && axis1.tready)) begin
+      $display("ERROR tready low in the first cycle after reset");
+      failed++;
+    end
+  end
+
+  // Helpers by channel
+  function automatic ingest_model model_of(int ch);
+    return (ch == 0) ? u_dig0.model : u_dig1.model;
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR %0t %s", $time, what);
+    end
+  endtask
+
+  task automatic configure(input int ch, input int log2_nr, input int log2_slots,
+                           input addr_t ring_base, input addr_t status_base,
+                           input bit [31:0] gap_limit, input bit [31:0] dup_window);
+    ingest_model model = model_of(ch);
+    ctl.cfg[ch].log2_nr <= log2n_t'(log2_nr);
+    ctl.cfg[ch].log2_slots <= 5'(log2_slots);
+    ctl.cfg[ch].ring_base <= ring_base;
+    ctl.cfg[ch].status_base <= status_base;
+    ctl.cfg[ch].gap_limit <= gap_limit;
+    ctl.cfg[ch].dup_window <= dup_window;
+    model.log2_nr = log2_nr;
+    model.log2_slots = log2_slots;
+    model.gap_limit = gap_limit;
+    model.dup_window = dup_window;
+    if (ch == 0) begin
+      u_mem0.window_lo = '{ring_base, status_base};
+      u_mem0.window_hi = '{
+          ring_base + (addr_t'(4) << (log2_nr + log2_slots)),
+          status_base + (addr_t'(8) << log2_slots)
+      };
+    end else begin
+      u_mem1.window_lo = '{ring_base, status_base};
+      u_mem1.window_hi = '{
+          ring_base + (addr_t'(4) << (log2_nr + log2_slots)),
+          status_base + (addr_t'(8) << log2_slots)
+      };
+    end
+  endtask
+
+  task automatic set_enable(input int ch, input bit value);
+    ingest_model model = model_of(ch);
+    repeat (4) @(posedge clk);
+    ctl.cfg[ch].enable <= value;
+    if (!value) model.disable_channel();
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic set_release(input int ch, input bit [31:0] value);
+    ingest_model model = model_of(ch);
+    ctl.release_pt[ch] <= value;
+    model.release_pt = value;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic int outstanding(int ch);
+    return (ch == 0) ? u_mem0.outstanding() : u_mem1.outstanding();
+  endfunction
+
+  // Wait until the channel has finished everything the model expects
+  task automatic wait_idle(input int ch);
+    ingest_model model = model_of(ch);
+    int quiet = 0;
+    int waited = 0;
+    while (quiet < 64 && waited < 400000) begin
+      @(posedge clk);
+      waited++;
+      if (outstanding(
+              ch
+          ) == 0 && ctl.stat[ch].last_valid == model.last_valid &&
+              ctl.stat[ch].last_count == model.last_count) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    check(quiet >= 64, $sformatf(
+          "channel %0d did not finish (last %h, expected %h)",
+          ch,
+          ctl.stat[ch].last_count,
+          model.last_count
+          ));
+  endtask
+
+  function automatic bit [31:0] mem_word(int ch, addr_t addr);
+    bit [31:0] word;
+    for (int i = 0; i < 4; i++) begin
+      if (ch == 0) word[8*i+:8] = u_mem0.mem.exists(addr + i) ? u_mem0.mem[addr+i] : 8'hxx;
+      else word[8*i+:8] = u_mem1.mem.exists(addr + i) ? u_mem1.mem[addr+i] : 8'hxx;
+    end
+    return word;
+  endfunction
+
+  // Every slot the model knows, sample by sample, and its status words
+  task automatic check_memory(input int ch, input string phase);
+    ingest_model model = model_of(ch);
+    addr_t ring_base = ctl.cfg[ch].ring_base;
+    addr_t status_base = ctl.cfg[ch].status_base;
+    int slot_errors = 0;
+    int slots_checked = 0;
+    foreach (model.status_known[slot]) begin
+      addr_t status_addr = status_base + addr_t'(slot) * 8;
+      if (!model.status_known[slot]) continue;
+      if (mem_word(
+              ch, status_addr
+          ) !== model.status_count[slot] || mem_word(
+              ch, status_addr + 4
+          ) !== 32'(model.status_flags[slot])) begin
+        slot_errors++;
+        $display("ERROR %s ch%0d slot %0d status %h %h, expected %h %h", phase, ch, slot, mem_word(
+                 ch, status_addr), mem_word(ch, status_addr + 4), model.status_count[slot],
+                 model.status_flags[slot]);
+      end
+    end
+    foreach (model.data_known[slot]) begin
+      addr_t slot_addr = ring_base + (addr_t'(slot) << (model.log2_nr + 2));
+      if (!model.data_known[slot]) continue;
+      slots_checked++;
+      for (int i = 0; i < model.n_r(); i++) begin
+        if (mem_word(ch, slot_addr + addr_t'(4 * i)) !== model.data[slot][i]) begin
+          slot_errors++;
+          $display("ERROR %s ch%0d slot %0d sample %0d is %h, expected %h", phase, ch, slot, i,
+                   mem_word(ch, slot_addr + addr_t'(4 * i)), model.data[slot][i]);
+          break;
+        end
+      end
+    end
+    check(slot_errors == 0 && slots_checked > 0, $sformatf(
+          "%s ch%0d ring contents (%0d slots)", phase, ch, slots_checked));
+  endtask
+
+  // Every settle runs in one server process, so its checks are built once
+  mailbox #(int) settle_requests = new();
+  bit settle_done[2];
+  string settle_phase[2];
+
+  task automatic settle(input int ch, input string phase);
+    settle_phase[ch] = phase;
+    settle_done[ch]  = 0;
+    settle_requests.put(ch);
+    wait (settle_done[ch]);
+  endtask
+
+  initial begin
+    int ch;
+    forever begin
+      settle_requests.get(ch);
+      wait_idle(ch);
+      failed += model_of(ch).compare(ctl.stat[ch], $sformatf("%s ch%0d", settle_phase[ch], ch));
+      passed++;
+      check_memory(ch, settle_phase[ch]);
+      settle_done[ch] = 1;
+    end
+  end
+
+  task automatic send(input int ch, input bit [31:0] count, input int samples);
+    if (ch == 0) u_dig0.send_pulse(count, samples);
+    else u_dig1.send_pulse(count, samples);
+  endtask
+
+  // The same scenario on each channel, with its own sizes and counts
+  task automatic run_channel(input int ch, input bit [31:0] start);
+    ingest_model model = model_of(ch);
+    int n_r = model.n_r();
+    int slots = 1 << model.log2_slots;
+    bit [31:0] gap_limit = model.gap_limit;
+    bit [31:0] c = start;
+
+    // In-order pulses over two laps of the ring
+    set_release(ch, c);
+    for (int lap = 0; lap < 2; lap++) begin
+      for (int k = 0; k < slots; k++) send(ch, c++, n_r);
+      settle(ch, "in order");
+      set_release(ch, c);
+    end
+
+    // Gaps of one, two and the limit less one
+    send(ch, c, n_r);
+    c += 2;
+    send(ch, c, n_r);
+    c += 3;
+    send(ch, c, n_r);
+    c += gap_limit;
+    send(ch, c, n_r);
+    c++;
+    settle(ch, "gaps");
+    set_release(ch, c);
+
+    // Gap longer than the limit
+    c += gap_limit + 1;
+    set_release(ch, c);
+    send(ch, c++, n_r);
+    send(ch, c++, n_r);
+    settle(ch, "long gap");
+
+    // Repeated counts and a count far behind
+    send(ch, c, n_r);
+    send(ch, c, n_r);
+    send(ch, c - 3, n_r);
+    send(ch, c + 1, n_r);
+    c += 2;
+    send(ch, c - 5000, n_r);
+    send(ch, c - 4999, n_r);
+    c = c - 4998;
+    settle(ch, "duplicates and resync");
+    set_release(ch, c);
+
+    // Short and long pulses
+    send(ch, c++, 0);
+    send(ch, c++, 1);
+    send(ch, c++, 7);
+    send(ch, c++, 9);
+    send(ch, c++, n_r - 1);
+    send(ch, c++, n_r + 1);
+    send(ch, c++, n_r + 21);
+    send(ch, c++, n_r);
+    settle(ch, "short and long");
+    set_release(ch, c);
+
+    // Ring overflow, then a gap whose fills overflow too
+    for (int k = 0; k < slots + 3; k++) send(ch, c++, n_r);
+    c += 2;
+    send(ch, c++, n_r);
+    settle(ch, "overflow");
+    set_release(ch, c);
+    for (int k = 0; k < 4; k++) send(ch, c++, n_r);
+    settle(ch, "after overflow");
+
+    // Error responses on one slot's samples and another slot's status words
+    if (ch == 0) begin
+      u_dig0.model.error_slot[int'((c+2)%slots)] = 1;
+      u_dig0.model.error_status[int'((c+5)%slots)] = 1;
+      u_mem0.error_byte[ctl.cfg[0].ring_base + (addr_t'((c + 2) % slots) << (model.log2_nr + 2))
+                        + addr_t'(n_r * 2)] = 1;
+      u_mem0.error_byte[ctl.cfg[0].status_base+addr_t'(((c+5)%slots)*8)] = 1;
+    end else begin
+      u_dig1.model.error_slot[int'((c+2)%slots)] = 1;
+      u_dig1.model.error_status[int'((c+5)%slots)] = 1;
+      u_mem1.error_byte[ctl.cfg[1].ring_base + (addr_t'((c + 2) % slots) << (model.log2_nr + 2))
+                        + addr_t'(n_r * 2)] = 1;
+      u_mem1.error_byte[ctl.cfg[1].status_base+addr_t'(((c+5)%slots)*8)] = 1;
+    end
+    set_release(ch, c);
+    for (int k = 0; k < slots; k++) send(ch, c++, n_r);
+    settle(ch, "write errors");
+    if (ch == 0) begin
+      u_dig0.model.error_slot.delete();
+      u_dig0.model.error_status.delete();
+      u_mem0.error_byte.delete();
+    end else begin
+      u_dig1.model.error_slot.delete();
+      u_dig1.model.error_status.delete();
+      u_mem1.error_byte.delete();
+    end
+    set_release(ch, c);
+
+    // Disable in the middle of a pulse, beats while disabled, enable mid-pulse
+    if (ch == 0) u_dig0.send_partial(c++, n_r / 2);
+    else u_dig1.send_partial(c++, n_r / 2);
+    set_enable(ch, 1'b0);
+    if (ch == 0) u_dig0.send_samples(n_r / 4, 1'b1);
+    else u_dig1.send_samples(n_r / 4, 1'b1);
+    if (ch == 0) u_dig0.send_partial(c, 10);
+    else u_dig1.send_partial(c, 10);
+    set_enable(ch, 1'b1);
+    if (ch == 0) u_dig0.send_samples(30, 1'b1);
+    else u_dig1.send_samples(30, 1'b1);
+    c += 100;
+    set_release(ch, c);
+    for (int k = 0; k < 4; k++) send(ch, c++, n_r);
+    settle(ch, "enable");
+
+    // Random mix in batches of about a ring, each settled and checked
+    for (int batch = 0; batch < batches; batch++) begin
+      set_release(ch, c);
+      for (int k = 0; k < slots; k++) begin
+        case ($urandom_range(
+            9
+        ))
+          0: c += $urandom_range(gap_limit + 1, 1);
+          1: send(ch, c - $urandom_range(3, 1), n_r);
+          2: send(ch, c++, $urandom_range(n_r - 1));
+          3: send(ch, c++, n_r + $urandom_range(40, 1));
+          default: send(ch, c++, n_r);
+        endcase
+      end
+      send(ch, c++, n_r);
+      settle(ch, "random mix");
+    end
+
+    // Counts across the 32-bit wrap, with a gap over it
+    c = 32'hFFFF_FFFA;
+    set_release(ch, c);
+    send(ch, c++, n_r);
+    send(ch, c++, n_r);
+    c += 5;
+    for (int k = 0; k < 4; k++) send(ch, c++, n_r);
+    settle(ch, "count wrap");
+    set_release(ch, c);
+  endtask
+
+  // Beats per cycle of one channel sending pulses back to back
+  task automatic send_timed(input int ch, input int pulses);
+    ingest_model model = model_of(ch);
+    bit [31:0] c = model.expect_count;
+    longint start_cycle = u_mem0.cycle;
+    longint beats = longint'(pulses) * (model.n_r() + 1);
+    longint cycles;
+    for (int k = 0; k < pulses; k++) send(ch, c++, model.n_r());
+    cycles = u_mem0.cycle - start_cycle;
+    $display("rate: channel %0d took %0d beats in %0d cycles", ch, beats, cycles);
+    check(beats * 100 >= cycles * 99, $sformatf(
+          "channel %0d takes at least 0.99 beats per cycle", ch));
+  endtask
+
+  // Both channels at one sample per cycle with no stalls on either side
+  task automatic run_rate(input int pulses);
+    u_dig0.stall_pct = 0;
+    u_dig1.stall_pct = 0;
+    u_mem0.aw_ready_pct = 100;
+    u_mem0.w_ready_pct = 100;
+    u_mem1.aw_ready_pct = 100;
+    u_mem1.w_ready_pct = 100;
+    set_release(0, u_dig0.model.expect_count);
+    set_release(1, u_dig1.model.expect_count);
+    fork
+      send_timed(0, pulses);
+      send_timed(1, pulses);
+    join
+    settle(0, "rate");
+    settle(1, "rate");
+    u_dig0.stall_pct = 20;
+    u_dig1.stall_pct = 20;
+    u_mem0.aw_ready_pct = 70;
+    u_mem0.w_ready_pct = 70;
+    u_mem1.aw_ready_pct = 70;
+    u_mem1.w_ready_pct = 70;
+  endtask
+
+  initial begin
+    ctl.cfg = '0;
+    ctl.release_pt = '0;
+    void'($value$plusargs("batches=%d", batches));
+    configure(0, 8, 4, 40'h00_2000_0FC0, 40'h00_3000_0000, 8, 16);
+    configure(1, 10, 3, 40'hA5_0000_0840, 40'hA5_1000_0FC0, 64, 4);
+    ctl.cfg[0].enable <= 1'b1;
+    ctl.cfg[1].enable <= 1'b1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Both channels start in the middle of a pulse, which is discarded
+    fork
+      u_dig0.send_samples(40, 1'b1);
+      u_dig1.send_samples(70, 1'b1);
+    join
+
+    fork
+      run_channel(0, 32'd100);
+      run_channel(1, 32'h7FFF_FF00);
+    join
+
+    run_rate(6);
+
+    // Reset in the middle of pulses on both channels, then stream on
+    fork
+      send(0, u_dig0.model.expect_count, u_dig0.model.n_r());
+      send(1, u_dig1.model.expect_count, u_dig1.model.n_r());
+      begin
+        repeat (150) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        u_dig0.model.reset();
+        u_dig1.model.reset();
+        rst_n <= 1'b1;
+      end
+    join
+    fork
+      begin
+        bit [31:0] c = 32'd5000;
+        set_release(0, c);
+        for (int k = 0; k < 6; k++) send(0, c++, u_dig0.model.n_r());
+        settle(0, "after reset");
+      end
+      begin
+        bit [31:0] c = 32'd0;
+        set_release(1, c);
+        for (int k = 0; k < 6; k++) send(1, c++, u_dig1.model.n_r());
+        settle(1, "after reset");
+      end
+    join
+
+    check(u_mem0.violations == 0 && u_mem1.violations == 0, "memory model saw no protocol error");
+    check(
+        u_order0.violations == 0 && u_order1.violations == 0
+          && u_order0.status_checks > 0 && u_order1.status_checks > 0,
+        "status words follow their samples' responses");
+    $display("tb_ingest: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ingest failed");
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("tb_ingest: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_ingest timed out");
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/out/lip_out_pack.sv
+rtl/out/lip_out_wr.sv
+rtl/out/lip_out.sv
+rtl/out/lip_out_chk.sv
+rtl/out/lip_out_wr_chk.sv
