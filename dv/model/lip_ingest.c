@@ -47,7 +47,8 @@ static void write_slot(struct lip_ingest *ingest, uint32_t count,
                               cells[r]);
     lip_memory_write_word(memory, channel->status_base + slot * 8, count);
     lip_memory_write_word(memory, channel->status_base + slot * 8 + 4, flags);
-    ingest->stats.pulses++;
+    if (!(flags & LIP_SLOT_ZERO_FILLED))
+        ingest->stats.pulses++;
     finish(ingest, count);
 }
 
@@ -96,12 +97,9 @@ void lip_ingest_packet(struct lip_ingest *ingest, uint32_t count,
     }
     memcpy(cells, samples, kept * sizeof *cells);
 
-    /*
-     * We count zero-filled pulses in PULSES, and every received sample of a
-     * written pulse (also those past N_r) in SAMPLES, mean and power.
-     */
+    /* Statistics over the received samples that reach the ring */
     if (slot_free(ingest, count)) {
-        for (r = 0; r < sample_count; r++) {
+        for (r = 0; r < kept; r++) {
             int64_t in_phase = (int16_t)(samples[r] & 0xFFFFu);
             int64_t quadrature = (int16_t)(samples[r] >> 16);
 
@@ -110,7 +108,7 @@ void lip_ingest_packet(struct lip_ingest *ingest, uint32_t count,
             ingest->stats.power +=
                 (uint64_t)(in_phase * in_phase + quadrature * quadrature);
         }
-        ingest->stats.samples += sample_count;
+        ingest->stats.samples += kept;
     }
     write_slot(ingest, count, cells, flags, memory);
     free(cells);

@@ -673,11 +673,12 @@ static void test_ingest(void)
     check_word("resyncs", ingest.stats.resyncs, 2);
     check_word("resync written", STATUS_COUNT(900 & 7), 900);
     check_word("last count", ingest.stats.last_count, 900);
-    check_word("pulses written", (uint32_t)ingest.stats.pulses, 12);
+    /* Ten received pulses reach the ring, the long one with 256 samples */
+    check_word("pulses written", (uint32_t)ingest.stats.pulses, 10);
     check_word("samples received", (uint32_t)ingest.stats.samples,
-               8 * 256 + 100 + 300);
+               8 * 256 + 100 + 256);
     check_word("sum of Q", (uint32_t)ingest.stats.sum_q,
-               3 * (8 * 256 + 100 + 300));
+               3 * (8 * 256 + 100 + 256));
 #undef STATUS_COUNT
 #undef STATUS_FLAGS
 #undef CELL
