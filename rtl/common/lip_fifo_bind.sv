@@ -1,0 +1,17 @@
+// Checker on every FIFO
+`ifndef SYNTHESIS
+bind lip_fifo lip_fifo_chk #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+`endif

@@ -1,0 +1,25 @@
+// Simulation model of the ASAP7 fakeregfile_128x64 macro. A read of the address being
+// written returns an undefined word.
+module fakeregfile_128x64 (
+    input  logic           wclk,
+    input  logic           wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    input  logic           rclk,
+    input  logic           ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem[128];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) rdata_out <= (wen_in && (waddr_in == raddr_in)) ? 'x : mem[raddr_in];
+  end
+
+endmodule
