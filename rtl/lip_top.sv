@@ -110,7 +110,7 @@ module lip_top
   lip_stream_if #(.LANES(1)) phgen_table ();
   lip_stream_if #(.LANES(1)) phgen_chirp ();
   lip_stream_if #(.LANES(2)) out_in ();
-  lip_phasor_if phasor ();
+  lip_phasor_if phasor_bus ();
 
   fft_cfg_t fft0_cfg;
   fft_cfg_t fft1_cfg;
@@ -318,7 +318,7 @@ module lip_top
       .busy(pass_bus.busy[UNIT_SPMUL]),
       .in(spmul_in),
       .out(spmul_out),
-      .phasor(phasor)
+      .phasor(phasor_bus)
   );
 
   lip_phgen #(
@@ -330,7 +330,7 @@ module lip_top
       .busy(pass_bus.busy[UNIT_PHGEN]),
       .table_in(phgen_table),
       .chirp(phgen_chirp),
-      .phasor(phasor)
+      .phasor(phasor_bus)
   );
 
   lip_dce #(

@@ -73,7 +73,6 @@ module lip_csr
   localparam logic [7:0] J_DCE_LO = 8'h3C;
   localparam logic [7:0] J_DCE_HI = 8'h40;
   localparam logic [7:0] J_OUT_SCALE = 8'h44;
-  localparam logic [7:0] J_GEO = 8'h80;
 
   // Ingest statistics, 0x200 and 0x280
   localparam logic [6:0] S_PULSES_LO = 7'h00;

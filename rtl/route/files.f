@@ -1,0 +1,2 @@
+rtl/route/lip_route.sv
+rtl/route/lip_route_chk.sv

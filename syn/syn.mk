@@ -1,0 +1,3 @@
+# Synthesis and timing entry points
+-include $(sort $(wildcard syn/*/synth.mk))
+-include $(sort $(wildcard dv/formal/*/formal.mk))

@@ -1,0 +1,11 @@
+# Planted-bug runs: units whose own tests pass join this list
+MUTANT_UNITS ?=
+MUTANT_PARALLEL ?= 4
+
+.PHONY: mutants lint-build
+lint-build:
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module lip_top -f rtl/rd.f
+
+mutants:
+	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit has joined the table yet"; exit 1; fi
+	python3 tools/mutants.py run $(MUTANT_UNITS) --parallel $(MUTANT_PARALLEL)

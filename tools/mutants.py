@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Draw and run the planted-bug table (deliberate test bugs) of dv/mutants/mutants.tsv."""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
+
+# Share of each unit: (control lines, datapath lines)
+SHARES = {
+    "common": (0, 2), "axi": (2, 1), "csr": (1, 1), "seq": (2, 1),
+    "route": (1, 0), "ingest": (2, 1), "ct": (2, 1), "out": (1, 1),
+    "fft": (1, 2), "phgen": (1, 2), "spmul": (1, 1), "rcmc": (1, 1),
+    "dce": (0, 1),
+}
+
+# Test that each unit's rows run against
+TESTS = {unit: f"test-{unit}" for unit in SHARES}
+TESTS["route"] = "test-top-chain-small"
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
+    (r"(?<![<=!>])<(?![<=])", "<="), (r"(?<![-=>])>(?![>=])", ">="),
+    (r"(?<![+])\+(?![+:])", "-"), (r"(?<![-:])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"!(?!=)", ""),
+    (r"(?<![&])&(?![&])", "|"), (r"(?<![|])\|(?![|])", "&"),
+]
+
+CONTROL = re.compile(
+    r"\b(if|case|state|valid|ready|busy|last|eop|start|stop|count|done|full|"
+    r"empty|pending|hold|enable|credit|outstanding|grant|select)\w*", re.I)
+
+
+def unit_files(unit):
+    listing = os.path.join(ROOT, "rtl", unit, "files.f")
+    if not os.path.exists(listing):
+        return []
+    files = []
+    for entry in open(listing).read().split():
+        if entry.endswith(".sv") and not entry.endswith("_chk.sv"):
+            files.append(entry)
+    return files
+
+
+def candidates(unit):
+    rows = []
+    for path in unit_files(unit):
+        in_comment = False
+        for number, text in enumerate(open(os.path.join(ROOT, path)), 1):
+            code = text.split("//")[0]
+            if "/*" in code:
+                in_comment = True
+            if in_comment:
+                in_comment = "*/" not in code
+                continue
+            stripped = code.strip()
+            if not stripped or re.match(r"(input|output|logic|localparam|parameter|typedef|import|module|assert|assume|cover|\.\w+\()", stripped):
+                continue
+            if not re.search(r"(<=|=|if\s*\(|case\s*\()", stripped):
+                continue
+            if any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
+                kind = "control" if CONTROL.search(stripped) else "data"
+                rows.append((path, number, text.rstrip("\n"), kind))
+    return rows
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + sep + comment
+    return None
+
+
+def shuf(items, count):
+    if not items:
+        return []
+    listing = "\n".join(str(index) for index in range(len(items))) + "\n"
+    picked = subprocess.run(["shuf", "-n", str(count)], input=listing, text=True,
+                            capture_output=True, check=True).stdout.split()
+    return [items[int(index)] for index in picked]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    lines = open(TABLE).read().splitlines()[1:]
+    return [line.split("\t") for line in lines if line.strip()]
+
+
+def draw(units):
+    rows = read_table()
+    drawn_units = {row[1] for row in rows}
+    next_id = len(rows) + 1
+    for unit in units:
+        if unit in drawn_units:
+            sys.exit(f"{unit}: rows already drawn")
+        pool = candidates(unit)
+        if not pool:
+            sys.exit(f"{unit}: no RTL to draw from")
+        for kind, count in zip(("control", "data"), SHARES[unit]):
+            chosen = shuf([row for row in pool if row[3] == kind], count)
+            if len(chosen) < count:
+                sys.exit(f"{unit}: only {len(chosen)} {kind} lines")
+            for path, number, text, _ in chosen:
+                rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
+                             text.strip(), mutate(text).strip(), TESTS[unit]])
+                next_id += 1
+    with open(TABLE, "w") as table:
+        table.write(HEADER)
+        for row in rows:
+            table.write("\t".join(row) + "\n")
+
+
+def run_one(row, jobs):
+    ident, unit, _, path, number, old, new, test = row
+    copy = os.path.join(ROOT, "build", "mutants", ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(copy, path)
+    lines = open(target).read().split("\n")
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new
+    open(target, "w").write("\n".join(lines))
+    log = os.path.join(copy, "mutant.log")
+    with open(log, "w") as out:
+        lint = subprocess.run(["make", "-C", copy, "lint-build"], stdout=out, stderr=out)
+        if lint.returncode != 0:
+            return ident, "does not build"
+        test_run = subprocess.run(["make", "-C", copy, test, f"JOBS={jobs}",
+                                   f"BUILD_DIR={copy}/build"], stdout=out, stderr=out)
+    return ident, "killed" if test_run.returncode != 0 else "SURVIVED"
+
+
+def run(units, parallel):
+    rows = [row for row in read_table() if row[1] in units]
+    if not rows:
+        sys.exit("no mutant rows for " + " ".join(units))
+    with ThreadPoolExecutor(parallel) as pool:
+        results = list(pool.map(lambda row: run_one(row, 2), rows))
+    survivors = 0
+    for ident, verdict in results:
+        print(f"{ident}: {verdict}")
+        survivors += verdict != "killed"
+    print(f"mutants: {len(results) - survivors} passed, {survivors} failed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--parallel", type=int, default=4)
+    args = parser.parse_args()
+    if args.action == "draw":
+        draw(args.units)
+        return 0
+    return run(args.units, args.parallel)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
