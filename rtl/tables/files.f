@@ -1,0 +1,2 @@
+rtl/tables/lip_twiddle_pkg.sv
+rtl/tables/lip_sincos_pkg.sv
