@@ -1,4 +1,5 @@
 // Assertions on the fork and join of passes B and D
+`ifndef SYNTHESIS
 module lip_route_chk
   import lip_pkg::*;
 (
@@ -48,3 +49,4 @@ bind lip_route lip_route_chk u_route_chk (
     .ct_rd_ready(ct_rd.ready),
     .fork_done(fork_done)
 );
+`endif

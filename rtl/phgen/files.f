@@ -1,0 +1,7 @@
+rtl/phgen/lip_phgen_mul.sv
+rtl/phgen/lip_phgen_delay.sv
+rtl/phgen/lip_phgen_round.sv
+rtl/phgen/lip_phgen_sincos.sv
+rtl/phgen/lip_phgen_geo.sv
+rtl/phgen/lip_phgen.sv
+rtl/phgen/lip_phgen_chk.sv

@@ -1,0 +1,233 @@
+// Spectrum store and the complex multiplies of passes R, A, W and C.
+// Passes R and W write the store as beats arrive. Passes A and C run one
+// free-running pipeline (store read, window scaling, complex multiply) into an
+// output FIFO, and a beat only enters when the FIFO is sure to have room for
+// it, so nothing in the pipeline ever waits on out.ready.
+module lip_spmul
+  import lip_pkg::*;
+#(
+    parameter int LOG2_N = LOG2_N_MAX
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+           lip_pass_if.unit  pass,
+    output logic             busy,
+           lip_stream_if.snk in,
+           lip_stream_if.src out,
+           lip_phasor_if.snk phasor
+);
+
+  localparam int DEPTH = 1 << LOG2_N;
+  localparam int LANES = 2;
+  localparam int SCALE_LAT = RAM_RD_LAT + FP_MUL_LAT;
+  localparam int PIPE_LAT = SCALE_LAT + CMUL_LAT;
+  localparam int FIFO_DEPTH = PIPE_LAT + 4;
+  localparam int OCC_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic last;
+    logic eop;
+    tag_t tag;
+  } ctl_t;
+
+  typedef struct packed {
+    ctl_t ctl;
+    cplx_t [LANES-1:0] data;
+  } beat_t;
+
+  // Pass state
+  pass_t pass_type;
+  logic active;
+  logic flush;
+  logic store_pass;
+  logic mult_pass;
+  logic [LOG2_N-1:0] index;
+
+  // Entry
+  logic fire;
+  logic can_enter;
+  logic [OCC_W-1:0] occupancy;
+  logic pop;
+
+  // Pipeline
+  logic [PIPE_LAT-1:0] valid_pipe;
+  ctl_t ctl_pipe[PIPE_LAT];
+  cplx_t [LANES-1:0] data_pipe[SCALE_LAT];
+  cplx_t [LANES-1:0] phasor_pipe[RAM_RD_LAT];
+  logic [PIPE_LAT-1:0] is_c_pipe;
+  cplx_t store_rdata;
+  cplx_t store_delay[FP_MUL_LAT];
+  cplx_t [LANES-1:0] scaled;
+  cplx_t [LANES-1:0] coeff;
+  cplx_t [LANES-1:0] product;
+  logic ram_en;
+  logic ram_we;
+  logic [LOG2_N-1:0] ram_addr;
+  cplx_t ram_wdata;
+
+  // Output FIFO
+  beat_t fifo_in;
+  beat_t fifo_out;
+  logic fifo_rst_n;
+  logic fifo_in_ready;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+
+  // Pass control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      busy <= 1'b0;
+      flush <= 1'b0;
+      pass_type <= PASS_NONE;
+    end else begin
+      flush <= pass.ctl.stop;
+      if (pass.ctl.stop) begin
+        active <= 1'b0;
+        busy   <= 1'b0;
+      end else if (pass.ctl.start) begin
+        pass_type <= pass.ctl.pass;
+        active <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
+        busy <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
+      end else if ((store_pass && fire && in.eop) || (mult_pass && pop && out.eop)) begin
+        active <= 1'b0;
+        busy   <= 1'b0;
+      end
+    end
+  end
+
+  assign store_pass = active && (pass_type inside {PASS_R, PASS_W});
+  assign mult_pass  = active && (pass_type inside {PASS_A, PASS_C});
+
+  // Entry of one beat
+  assign can_enter  = occupancy < OCC_W'(FIFO_DEPTH);
+
+  always_comb begin
+    in.ready = 1'b0;
+    phasor.ready = 1'b0;
+    if (store_pass) begin
+      in.ready = 1'b1;
+    end else if (mult_pass && pass_type == PASS_A) begin
+      in.ready = can_enter;
+    end else if (mult_pass) begin
+      in.ready = can_enter && phasor.valid;
+      phasor.ready = can_enter && in.valid;
+    end
+  end
+
+  assign fire = in.valid && in.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || pass.ctl.start) begin
+      index <= '0;
+    end else if (fire) begin
+      index <= (pass_type == PASS_A && in.last) ? '0 : index + 1'b1;
+    end
+  end
+
+  // Beats in the pipeline or the FIFO
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      occupancy <= '0;
+    end else if ((fire && mult_pass) != pop) begin
+      occupancy <= pop ? occupancy - 1'b1 : occupancy + 1'b1;
+    end
+  end
+
+  // Spectrum store
+  always_comb begin
+    ram_en = fire;
+    ram_we = store_pass;
+    ram_addr = index;
+    ram_wdata = in.data[0];
+    if (pass_type == PASS_R) begin
+      ram_wdata.im = {~in.data[0].im[FP_W-1], in.data[0].im[FP_W-2:0]};
+    end else if (pass_type == PASS_C) begin
+      ram_addr = phasor.win_idx[0][LOG2_N-1:0];
+    end
+  end
+
+  lip_ram_sp #(
+      .WIDTH(CPLX_W),
+      .DEPTH(DEPTH)
+  ) u_store (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(store_rdata)
+  );
+
+  // Pipeline registers
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[PIPE_LAT-2:0], fire && mult_pass};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctl_pipe[0] <= '{last: in.last, eop: in.eop, tag: in.tag};
+    data_pipe[0] <= in.data;
+    phasor_pipe[0] <= phasor.phasor;
+    is_c_pipe <= {is_c_pipe[PIPE_LAT-2:0], pass_type == PASS_C};
+    store_delay[0] <= store_rdata;
+    for (int stage = 1; stage < PIPE_LAT; stage++) ctl_pipe[stage] <= ctl_pipe[stage-1];
+    for (int stage = 1; stage < SCALE_LAT; stage++) data_pipe[stage] <= data_pipe[stage-1];
+    for (int stage = 1; stage < RAM_RD_LAT; stage++) phasor_pipe[stage] <= phasor_pipe[stage-1];
+    for (int stage = 1; stage < FP_MUL_LAT; stage++) store_delay[stage] <= store_delay[stage-1];
+  end
+
+  // Window times phasor, or the store word as it is
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    lip_cmul_real u_scale (
+        .clk(clk),
+        .en (1'b1),
+        .x  (phasor_pipe[RAM_RD_LAT-1][lane]),
+        .w  (store_rdata.re),
+        .y  (scaled[lane])
+    );
+
+    assign coeff[lane] = is_c_pipe[SCALE_LAT-1] ? scaled[lane] : store_delay[FP_MUL_LAT-1];
+
+    lip_cmul u_mult (
+        .clk(clk),
+        .en (1'b1),
+        .x  (data_pipe[SCALE_LAT-1][lane]),
+        .w  (coeff[lane]),
+        .y  (product[lane])
+    );
+  end
+
+  // Output FIFO
+  always_comb begin
+    fifo_in.ctl  = ctl_pipe[PIPE_LAT-1];
+    fifo_in.data = product;
+    if (!is_c_pipe[PIPE_LAT-1]) fifo_in.data[1] = '0;
+  end
+
+  assign fifo_rst_n = rst_n && !flush;
+
+  lip_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (fifo_rst_n),
+      .in_valid (valid_pipe[PIPE_LAT-1]),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(out.valid),
+      .out_ready(out.ready),
+      .out_data (fifo_out),
+      .count    (fifo_count)
+  );
+
+  assign out.data = fifo_out.data;
+  assign out.last = fifo_out.ctl.last;
+  assign out.eop = fifo_out.ctl.eop;
+  assign out.tag = fifo_out.ctl.tag;
+  assign pop = out.valid && out.ready;
+
+endmodule
