@@ -414,3 +414,74 @@ the job's SHIFT_SAT status.
 The float64 path of the model takes the offset and phase index from these
 integers, because a discrete phase choice cannot be compared across
 arithmetic.
+
+Range cell migration correction
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``lip_rcmc`` resamples each pass C line at the positions given by the RCMC
+shift. Output cell r of a line with N_v = N_r - N_c valid cells is an 8-tap
+interpolation around input cell r + off(r), where off(r) and ph(r) are the
+offset (0 to 64) and phase (0 to 63) of sh_k(r) defined above:
+
+.. code-block:: text
+
+   y[r] = sum over t = 0 .. 7 of  h[ph(r)][t] * x[r + off(r) + t - 3]
+
+Every index is taken within the line, and x[i] is +0 in both parts when i is
+below 0 or at least N_v, so the window simply runs off either end of the line.
+Each product is the real coefficient times the complex sample, re = h * x.re
+and im = h * x.im, each rounded once. The eight products p0 to p7 are then
+added in the fixed tree
+
+.. code-block:: text
+
+   ((p0 + p1) + (p2 + p3)) + ((p4 + p5) + (p6 + p7))
+
+with every add rounded, the real and imaginary parts separately. A sum in any
+other order can differ, if only in the sign of a zero, so the tree is part of
+the specification.
+
+For example, take N_v = 250 and cell r = 248 with sh = 2.75 cells. Then
+off = 2 and ph = 48, and the taps read x[247] to x[254]. Cells 250 to 254 lie
+past the end of the line, so t = 3 to 7 multiply +0, and only x[247], x[248]
+and x[249] contribute. At the start of a line the same happens on the other
+side. With sh = 0.5 at r = 0 the taps read x[-3] to x[4], and t = 0 to 2 are
+zero.
+
+The shift runs along the line by adding only. Lane 1 of a beat has the shift
+of lane 0 plus H1, and the next beat of the same bin adds 2 * H1, so the
+hardware gives exactly H0 + r * H1 at every cell and the model may use the
+closed form. The float64 path of the model uses the same offsets, phases and
+table words, with float64 products and sums.
+
+Interpolation table
+"""""""""""""""""""
+
+The table has 64 phases of 8 taps in binary32. Phase p interpolates at the
+fractional delay mu = p / 64, and tap t sits at the distance d = t - 3 - mu
+from the interpolated position. We weight a sinc with a Kaiser window that
+spans the 8 taps:
+
+.. code-block:: text
+
+   s(t)    = sinc(d) * I0(beta * sqrt(1 - (d/4)^2)) / I0(beta)     beta = 2.5
+   h[p][t] = RN(s(t) / (s(0) + s(1) + ... + s(7)))
+
+Here sinc(d) = sin(pi d) / (pi d) with sinc(0) = 1, I0 is the modified Bessel
+function of order zero, and RN is correct rounding to binary32 with ties to
+even. The generator evaluates s(t) and the normalization with 60 decimal
+digits, so each phase has unit DC gain before the final rounding. Phase 0 is
+exactly (0, 0, 0, 1, 0, 0, 0, 0), which makes a whole-cell shift a plain copy.
+Phase 32 is symmetric, and its first four taps are -0.0396198146,
+0.0872614905, -0.189146519 and 0.641504824. The SystemVerilog package keeps
+tap t of phase p at index 8p + t, and the C header as a 64 by 8 array.
+
+Stream and saturation
+"""""""""""""""""""""
+
+The input and output of ``lip_rcmc`` both follow the pass C group order of the
+design description, two cells per beat. Output beat (cp, bin) of a group holds
+y[2cp] in lane 0 and y[2cp + 1] in lane 1 of that bin's line, with the line's
+tag, ``last`` on the final beat of the group and ``eop`` on the final beat of
+the pass. ``shift_sat`` on ``lip_evt_if`` pulses once for every line in which
+the shift of some cell exceeds 64 cells.

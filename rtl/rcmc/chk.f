@@ -1,0 +1,1 @@
+rtl/rcmc/lip_rcmc_chk.sv
