@@ -112,6 +112,61 @@ def sincos(phase):
     ][octant]
 
 
+# Interpolation table
+
+
+def interpolation_words():
+    text = (ROOT / "lip_interp_table.h").read_text()
+    body = text.split("lip_interp_coef")[1].split("};")[0]
+    words = [int(w, 16) for w in re.findall(r"0x([0-9A-F]+)u", body)]
+    return np.array(words, dtype=np.uint32).reshape(64, 8)
+
+
+def binary32_nearest(value):
+    """Correctly rounded binary32 word of a normal mpmath value, ties to even."""
+    if value == 0:
+        return 0
+    sign = 0x80000000 if value < 0 else 0
+    magnitude = abs(value)
+    exponent = int(mpmath.floor(mpmath.log(magnitude, 2)))
+    if mpmath.ldexp(1, exponent) > magnitude:
+        exponent -= 1
+    elif mpmath.ldexp(1, exponent + 1) <= magnitude:
+        exponent += 1
+    scaled = mpmath.ldexp(magnitude, 23 - exponent)
+    significand = int(mpmath.floor(scaled))
+    rest = scaled - significand
+    if rest > 0.5 or (rest == 0.5 and significand & 1):
+        significand += 1
+    if significand == 1 << 24:
+        significand >>= 1
+        exponent += 1
+    return sign | (exponent + 127) << 23 | (significand & 0x7FFFFF)
+
+
+def interpolation_table_checks(words, results):
+    """Every table word against the Kaiser-windowed sinc, from 60 digits."""
+    mpmath.mp.dps = 60
+    beta = mpmath.mpf(5) / 2
+    scale = mpmath.besseli(0, beta)
+    mismatches = 0
+    for phase in range(64):
+        weights = []
+        for tap in range(8):
+            distance = tap - 3 - mpmath.mpf(phase) / 64
+            # mpmath leaves sin(pi d) a little off zero at whole cells
+            if phase == 0:
+                sinc = mpmath.mpf(1 if distance == 0 else 0)
+            else:
+                sinc = mpmath.sin(mpmath.pi * distance) / (mpmath.pi * distance)
+            taper = mpmath.besseli(0, beta * mpmath.sqrt(1 - (distance / 4) ** 2)) / scale
+            weights.append(sinc * taper)
+        total = mpmath.fsum(weights)
+        expected = [binary32_nearest(weight / total) for weight in weights]
+        mismatches += sum(int(w) != e for w, e in zip(words[phase], expected))
+    results.check("interpolation table from the windowed sinc", mismatches == 0, mismatches)
+
+
 # Geometry engine, in Python integers
 
 
@@ -238,8 +293,27 @@ def phase_checks(directory, info, results):
     return engine
 
 
+def rcmc_numpy(azimuth, engine, taps):
+    """Resamples every Doppler-bin column at the shifts of the integer engine."""
+    valid = azimuth.shape[0]
+    limit = 64 << 64
+    shifted = np.empty_like(azimuth)
+    saturated = 0
+    window = np.arange(valid)[:, None] + np.arange(8)[None, :]
+    for k, value in enumerate(engine):
+        shifts = [value["h0"] + r * value["s"] for r in range(valid)]
+        saturated += max(shifts) > limit
+        shifts = [min(shift, limit) for shift in shifts]
+        offset = np.array([shift >> 64 for shift in shifts])
+        phase = np.array([(shift >> 58) & 63 for shift in shifts])
+        # Input cell i sits at index i + 3, with zeros past either end
+        line = np.concatenate([np.zeros(3), azimuth[:, k], np.zeros(68)])
+        shifted[:, k] = np.sum(taps[phase] * line[window + offset[:, None]], axis=1)
+    return shifted, saturated
+
+
 def cut_measure(line, peak, length=64, upsample=32):
-    """Position, PSLR and ISLR of one cut, by zero-padded FFT interpolation."""
+    """Position, PSLR, ISLR and 3 dB width of one cut, by zero-padded FFT interpolation."""
     cut = line[peak - length // 2 : peak + length // 2]
     lag = np.sum(cut[1:] * np.conj(cut[:-1]))
     centre = int(np.floor(np.angle(lag) / (2 * np.pi) * length + 0.5))
@@ -268,10 +342,19 @@ def cut_measure(line, peak, length=64, upsample=32):
     position = peak - half + (top + offset) / upsample
     pslr = 10 * np.log10(power[side].max() / power[top])
     islr = 10 * np.log10(power[side].sum() / power[main].sum())
-    return position, pslr, islr
+    half_power = power[top] / 2
+    low = top
+    while power[low] > half_power:
+        low -= 1
+    high = top
+    while power[high] > half_power:
+        high += 1
+    low += (half_power - power[low]) / (power[low + 1] - power[low])
+    high -= (half_power - power[high]) / (power[high - 1] - power[high])
+    return position, pslr, islr, (high - low) / upsample
 
 
-def chain_checks(program, build, name, results):
+def chain_checks(program, build, name, results, focused=True):
     directory = build / f"check-{name}"
     directory.mkdir(parents=True, exist_ok=True)
     subprocess.run([program, str(build), name], check=True)
@@ -306,6 +389,10 @@ def chain_checks(program, build, name, results):
     compressed = np.fft.ifft(np.fft.fft(echo, axis=1) * spectrum, axis=1)[:, :valid].T
     azimuth = np.fft.fft(compressed, axis=1)
     filtered = azimuth.copy()
+    saturated = 0
+    if info["rcmc"]:
+        taps = words_to_float(interpolation_words().ravel()).reshape(64, 8)
+        filtered, saturated = rcmc_numpy(azimuth, engine, taps)
     cell = np.arange(valid, dtype=object)
     for k, value in enumerate(engine):
         phase = np.array([((value["f0"] + r * value["f1"]) & MASK64) / 2.0**64 for r in cell])
@@ -329,26 +416,58 @@ def chain_checks(program, build, name, results):
         print(f"{name} {label}: float64 relative error {error:.2e}, bit-true SQNR {sqnr:.1f} dB")
     results.check(f"{name} slot status", info["slot_bad"] == 0, info["slot_bad"])
     results.check(f"{name} no shift saturation", info["shift_saturated"] == 0, info["shift_saturated"])
+    results.check(f"{name} saturated lines", info["shift_saturated_lines"] == saturated, info["shift_saturated_lines"])
 
     # Point response, NumPy measure against the C measure of the same image
     target_cell, target_sample = int(info["target_cell"]), int(info["target_sample"])
-    for axis, line, peak in (
-        ("range", image[:, target_sample], target_cell),
-        ("azimuth", image[target_cell, :], target_sample),
+    near = np.abs(image[target_cell - 4 : target_cell + 5, target_sample - 4 : target_sample + 5])
+    peak_cell, peak_sample = np.unravel_index(np.argmax(near), near.shape)
+    peak_cell += target_cell - 4
+    peak_sample += target_sample - 4
+    measures = {"peak": near.max()}
+    for axis, line, peak, target in (
+        ("range", image[:, peak_sample], peak_cell, target_cell),
+        ("azimuth", image[peak_cell, :], peak_sample, target_sample),
     ):
-        position, pslr, islr = cut_measure(line, peak)
-        print(f"{name} {axis}: position {position:.4f}, PSLR {pslr:.2f} dB, ISLR {islr:.2f} dB")
+        position, pslr, islr, width = cut_measure(line, peak)
+        measures[axis] = {"offset": position - target, "pslr": pslr, "islr": islr, "width": width}
+        print(
+            f"{name} {axis}: position {position:.4f}, PSLR {pslr:.2f} dB, ISLR {islr:.2f} dB, 3 dB width {width:.3f}"
+        )
         results.check(f"{name} {axis} position", abs(position - info[f"{axis}_position_f64"]) < 0.02, position)
         results.check(f"{name} {axis} PSLR", abs(pslr - info[f"{axis}_pslr_f64"]) < 0.05, pslr)
         results.check(f"{name} {axis} ISLR", abs(islr - info[f"{axis}_islr_f64"]) < 0.05, islr)
-        results.check(f"{name} {axis} focused at the target", abs(position - peak) < 0.2, position)
-        if name == "rectangular":
-            results.check(f"{name} {axis} PSLR without window", -14.0 < pslr < -13.0, pslr)
-        else:
-            results.check(f"{name} {axis} PSLR with window", pslr < -25.0, pslr)
+        if focused:
+            results.check(f"{name} {axis} focused at the target", abs(position - target) < 0.2, position)
+            if name == "rectangular":
+                results.check(f"{name} {axis} PSLR without window", -14.0 < pslr < -13.0, pslr)
+            else:
+                results.check(f"{name} {axis} PSLR with window", pslr < -25.0, pslr)
         for key in ("position", "pslr", "islr"):
             difference = info[f"{axis}_{key}_bt"] - info[f"{axis}_{key}_f64"]
             results.check(f"{name} bit-true {axis} {key}", abs(difference) < 0.02, difference)
+    return measures
+
+
+def rcmc_gain_checks(without, with_rcmc, results):
+    """The migrating target focused with RCMC against the same scene without."""
+    for axis in ("range", "azimuth"):
+        for key in ("pslr", "islr", "width"):
+            print(f"rcmc gain: {axis} {key} {without[axis][key]:.3f} without, {with_rcmc[axis][key]:.3f} with")
+    print(f"rcmc gain: peak {without['peak']:.4g} without, {with_rcmc['peak']:.4g} with")
+    for key in ("pslr", "islr"):
+        results.check(
+            f"rcmc lowers azimuth {key}",
+            with_rcmc["azimuth"][key] < without["azimuth"][key],
+            (without["azimuth"][key], with_rcmc["azimuth"][key]),
+        )
+    results.check(
+        "rcmc narrows the range response",
+        with_rcmc["range"]["width"] < without["range"]["width"],
+        (without["range"]["width"], with_rcmc["range"]["width"]),
+    )
+    results.check("rcmc raises the peak", with_rcmc["peak"] > without["peak"], (without["peak"], with_rcmc["peak"]))
+    results.check("migration moves the range peak without rcmc", without["range"]["offset"] > 0.2, without["range"]["offset"])
 
 
 def main():
@@ -357,8 +476,12 @@ def main():
     numpy_fft_checks(str(build / "model_test"), build / "check-fft", results)
     sincos_checks(results)
     sincos_model_checks(str(build / "model_test"), build / "check-fft", results)
+    interpolation_table_checks(interpolation_words(), results)
     for name in ("rectangular", "taylor"):
         chain_checks(str(build / "model_check"), build, name, results)
+    without = chain_checks(str(build / "model_check"), build, "migration", results, focused=False)
+    with_rcmc = chain_checks(str(build / "model_check"), build, "rcmc", results)
+    rcmc_gain_checks(without, with_rcmc, results)
     print(f"check_model: {results.passed} passed, {results.failed} failed")
     return 1 if results.failed else 0
 

@@ -8,6 +8,7 @@
 #include "lip_fft.h"
 #include "lip_fp.h"
 #include "lip_phase.h"
+#include "lip_rcmc.h"
 
 /* Memory access */
 
@@ -718,7 +719,11 @@ static int pass_filter(struct lip_model *model)
     unsigned cells = lip_job_valid_cells(job);
     uint32_t *work = malloc((size_t)2 * cells * pulses * sizeof *work);
     uint32_t *column = malloc((size_t)2 * cells * sizeof *column);
+    uint32_t *shifted = malloc((size_t)2 * cells * sizeof *shifted);
     double *column_f64 = malloc((size_t)2 * cells * sizeof *column_f64);
+    double *shifted_f64 = malloc((size_t)2 * cells * sizeof *shifted_f64);
+    uint32_t *line = model->rcmc ? shifted : column;
+    double *line_f64 = model->rcmc ? shifted_f64 : column_f64;
     unsigned pair, bin, r;
     int result = 0;
 
@@ -728,22 +733,41 @@ static int pass_filter(struct lip_model *model)
                        &work[(size_t)2 * (2 * pair + 1) * pulses]);
 
     model->status.shift_saturated = 0;
+    model->status.shift_saturated_lines = 0;
     for (bin = 0; bin < pulses && result == 0; bin++) {
+        int filter_saturated = 0;
+
         for (r = 0; r < cells; r++) {
             column[2 * r] = work[2 * ((size_t)r * pulses + bin)];
             column[2 * r + 1] = work[2 * ((size_t)r * pulses + bin) + 1];
             column_f64[2 * r] = work_line_f64(model, r)[2 * bin];
             column_f64[2 * r + 1] = work_line_f64(model, r)[2 * bin + 1];
         }
+
+        /* RCMC */
+        if (model->rcmc) {
+            struct lip_bin_geometry geometry;
+
+            lip_phase_bin(job, bin, &geometry);
+            if (lip_rcmc_line(&geometry, cells, column, shifted, column_f64,
+                              shifted_f64)) {
+                model->status.shift_saturated = 1;
+                model->status.shift_saturated_lines++;
+            }
+        }
+
+        /*
+         * Window times phasor. Its own shift check is dropped, because only
+         * lip_rcmc raises shift_sat.
+         */
         result = lip_phase_filter_bin(job, model->azimuth_window,
                                       model->azimuth_window_f64, bin, cells,
-                                      column, column_f64,
-                                      &model->status.shift_saturated);
+                                      line, line_f64, &filter_saturated);
         for (r = 0; r < cells; r++) {
-            work[2 * ((size_t)r * pulses + bin)] = column[2 * r];
-            work[2 * ((size_t)r * pulses + bin) + 1] = column[2 * r + 1];
-            work_line_f64(model, r)[2 * bin] = column_f64[2 * r];
-            work_line_f64(model, r)[2 * bin + 1] = column_f64[2 * r + 1];
+            work[2 * ((size_t)r * pulses + bin)] = line[2 * r];
+            work[2 * ((size_t)r * pulses + bin) + 1] = line[2 * r + 1];
+            work_line_f64(model, r)[2 * bin] = line_f64[2 * r];
+            work_line_f64(model, r)[2 * bin + 1] = line_f64[2 * r + 1];
         }
     }
 
@@ -753,7 +777,9 @@ static int pass_filter(struct lip_model *model)
                             &work[(size_t)2 * (2 * pair + 1) * pulses]);
     free(work);
     free(column);
+    free(shifted);
     free(column_f64);
+    free(shifted_f64);
     return result;
 }
 

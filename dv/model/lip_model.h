@@ -149,6 +149,9 @@ struct lip_model_status {
     uint32_t slot_bad_count;
     int shift_saturated;
     uint32_t nonfinite_count;
+
+    /* Pass C lines with a shift above 64 cells, one per shift_sat event */
+    uint32_t shift_saturated_lines;
 };
 
 /*
@@ -163,6 +166,13 @@ struct lip_model {
     const struct lip_memory *memory;
     struct lip_model_status status;
     int last_pass;
+
+    /*
+     * Pass C runs RCMC ahead of the azimuth filter when set. Init clears it
+     * to match a chip without lip_rcmc in pass C, and then SHIFT_SAT stays
+     * clear as well.
+     */
+    int rcmc;
 
     /* On-chip state, bit-true */
     uint32_t *spectrum;

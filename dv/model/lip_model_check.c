@@ -18,11 +18,23 @@ struct check_scene {
     double wavelength;
     double range_first;
     double centroid_ratio;
+    double sample_rate;
+    int log2_np;
+    unsigned aperture;
+    int target_count;
+    int rcmc;
 };
 
+/*
+ * The L-band pair migrates by up to 7.6 cells inside the window band and is
+ * run without and with RCMC. Its second target sits three cells from the end
+ * of the line, so its interpolation windows run off the end.
+ */
 static const struct check_scene scenes[] = {
-    {"rectangular", 0, 0, 0.031, 100e3, 0.0},
-    {"taylor", 1, 1, 0.0086, 100e3, 1.45},
+    {"rectangular", 0, 0, 0.031, 100e3, 0.0, 100e6, 8, 96, 1, 0},
+    {"taylor", 1, 1, 0.0086, 100e3, 1.45, 100e6, 8, 96, 1, 0},
+    {"migration", 0, 1, 0.24, 70e3, 0.0, 200e6, 10, 496, 2, 0},
+    {"rcmc", 0, 1, 0.24, 70e3, 0.0, 200e6, 10, 496, 2, 1},
 };
 
 static int write_file(const char *directory, const char *name,
@@ -59,7 +71,7 @@ static void band_window(unsigned length, unsigned used, int taylor,
 static int run_scene(const struct check_scene *scene, const char *root)
 {
     struct lip_geometry geometry;
-    struct lip_target target;
+    struct lip_target targets[2];
     struct lip_channel channel;
     struct lip_job job;
     struct lip_model model;
@@ -85,7 +97,7 @@ static int run_scene(const struct check_scene *scene, const char *root)
     geometry.wavelength = scene->wavelength;
     geometry.velocity = 7500.0;
     geometry.prf = 2000.0;
-    geometry.sample_rate = 100e6;
+    geometry.sample_rate = scene->sample_rate;
     geometry.chirp_rate = 1.25e14;
     geometry.pulse_length = 0.64e-6;
     geometry.range_first = scene->range_first;
@@ -102,9 +114,9 @@ static int run_scene(const struct check_scene *scene, const char *root)
     job.looks_range = 1;
     job.looks_azimuth = 1;
     job.log2_nr = 9;
-    job.log2_np = 8;
+    job.log2_np = scene->log2_np;
     job.chirp_length = lip_geometry_chirp_samples(&geometry);
-    job.aperture = 96;
+    job.aperture = scene->aperture;
     job.p0 = 0xFFFFFF80u;
     job.work_base = 0x1000000000ull;
     job.out_base = 0x2000000000ull;
@@ -129,22 +141,28 @@ static int run_scene(const struct check_scene *scene, const char *root)
         return 1;
     }
 
-    /* One target, its beam centre mid-segment */
-    target.range = geometry.range_first +
-                   100.0 * lip_geometry_cell_spacing(&geometry);
-    target.pulse = pulses / 2 + geometry.doppler_centroid *
-                                    geometry.wavelength * target.range /
-                                    (2.0 * geometry.velocity *
-                                     geometry.velocity) *
-                                    geometry.prf;
-    target.pulse = (double)(long)(target.pulse + 0.5);
-    target.amplitude = 1.0;
-    target_sample = (unsigned)((long)target.pulse - (long)job.azimuth_start +
-                               (long)pulses) %
+    /* Targets, the measured one with its beam centre mid-segment */
+    targets[0].range = geometry.range_first +
+                       100.0 * lip_geometry_cell_spacing(&geometry);
+    targets[0].pulse = pulses / 2 + geometry.doppler_centroid *
+                                        geometry.wavelength *
+                                        targets[0].range /
+                                        (2.0 * geometry.velocity *
+                                         geometry.velocity) *
+                                        geometry.prf;
+    targets[0].pulse = (double)(long)(targets[0].pulse + 0.5);
+    targets[0].amplitude = 1.0;
+    target_sample = (unsigned)((long)targets[0].pulse -
+                               (long)job.azimuth_start + (long)pulses) %
                     pulses;
+    targets[1] = targets[0];
+    targets[1].range = geometry.range_first +
+                       (valid - 3) * lip_geometry_cell_spacing(&geometry);
+    targets[1].pulse -= pulses / 4;
     echo = malloc((size_t)2 * cells * pulses * sizeof *echo);
     raw = malloc((size_t)cells * pulses * sizeof *raw);
-    lip_scene_echo(&geometry, &target, 1, cells, pulses, echo);
+    lip_scene_echo(&geometry, targets, scene->target_count, cells, pulses,
+                   echo);
     lip_scene_quantize(echo, 8000.0, (size_t)cells * pulses, raw);
     lip_scene_write_ring(&channel, job.p0, pulses, raw, &memory);
 
@@ -174,6 +192,7 @@ static int run_scene(const struct check_scene *scene, const char *root)
     image = malloc(image_bytes);
     if (lip_model_init(&model, &job, &channel, &memory))
         return 1;
+    model.rcmc = scene->rcmc;
     result |= lip_model_run_pass(&model, LIP_PASS_R);
     result |= lip_model_run_pass(&model, LIP_PASS_A);
     result |= write_file(directory, "range_f64.bin", lip_model_work_f64(&model),
@@ -245,7 +264,9 @@ static int run_scene(const struct check_scene *scene, const char *root)
             cells, pulses, chirp, valid, samples);
     fprintf(info, "replica %d\nazimuth_start %u\nslot_bad %u\n", job.replica,
             job.azimuth_start, model.status.slot_bad_count);
-    fprintf(info, "shift_saturated %d\n", model.status.shift_saturated);
+    fprintf(info, "rcmc %d\nshift_saturated %d\nshift_saturated_lines %u\n",
+            model.rcmc, model.status.shift_saturated,
+            model.status.shift_saturated_lines);
     for (i = 0; i < LIP_GEO_WORDS; i++)
         fprintf(info, "geo%u %u\n", i, job.geo[i]);
     fprintf(info, "target_cell 100\ntarget_sample %u\n", target_sample);

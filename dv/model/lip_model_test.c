@@ -8,9 +8,11 @@
 #include "lip_fft.h"
 #include "lip_fp.h"
 #include "lip_ingest.h"
+#include "lip_interp_table.h"
 #include "lip_measure.h"
 #include "lip_model.h"
 #include "lip_phase.h"
+#include "lip_rcmc.h"
 #include "lip_scene.h"
 
 #define M_PI_VALUE 3.14159265358979323846264338328
@@ -603,6 +605,414 @@ static void test_phase(void)
     check_word("shift phase", phase, 63);
 }
 
+/* RCMC shifts as one 128-bit cell position with 64 fraction bits */
+typedef unsigned __int128 shift_value;
+
+static void set_shift(struct lip_bin_geometry *bin, double start, double slope)
+{
+    shift_value start_fixed = (shift_value)ldexp(start, 40) << 24;
+
+    memset(bin, 0, sizeof *bin);
+    bin->h0_high = (uint64_t)(start_fixed >> 64);
+    bin->h0_low = (uint64_t)start_fixed;
+    bin->h1 = (uint64_t)ldexp(slope, 64);
+}
+
+static shift_value cell_shift(const struct lip_bin_geometry *bin, unsigned r)
+{
+    return (((shift_value)bin->h0_high << 64) | bin->h0_low) +
+           (shift_value)r * bin->h1;
+}
+
+static void random_line(unsigned cells, double scale, uint32_t *words,
+                        double *values)
+{
+    unsigned i;
+
+    for (i = 0; i < 2 * cells; i++) {
+        double value = scale * random_unit();
+
+        /* Keep every sample a normal number, so no product is subnormal */
+        if (fabs(value) < 1e-3 * scale)
+            value = value < 0 ? -scale : scale;
+        words[i] = lip_fp_from_double(value);
+        values[i] = lip_fp_to_double(words[i]);
+    }
+}
+
+/* Table values given in the specification */
+static void test_interp_table(void)
+{
+    static const double phase32[4] = {-0.0396198146, 0.0872614905,
+                                      -0.189146519, 0.641504824};
+    int t;
+
+    for (t = 0; t < LIP_INTERP_TAPS; t++)
+        check_word("phase 0 is a copy", lip_interp_coef[0][t],
+                   t == 3 ? LIP_FP_ONE : 0);
+    for (t = 0; t < LIP_INTERP_TAPS / 2; t++) {
+        double value = lip_fp_to_double(lip_interp_coef[32][t]);
+
+        check_word("phase 32 symmetric", lip_interp_coef[32][t],
+                   lip_interp_coef[32][7 - t]);
+        check_true("phase 32 tap value", fabs(value - phase32[t]) < 1e-9,
+                   value);
+    }
+}
+
+/*
+ * A whole-cell shift at phase 0 copies the line, and cells whose source lies
+ * past the end read +0.
+ */
+static void test_rcmc_delay(void)
+{
+    enum { CELLS = 250 };
+    static const unsigned delays[] = {0, 1, 5, 63, 64};
+    uint32_t input[2 * CELLS], output[2 * CELLS];
+    double input_f64[2 * CELLS], output_f64[2 * CELLS];
+    struct lip_bin_geometry bin;
+    char name[96];
+    size_t d;
+
+    random_line(CELLS, 500.0, input, input_f64);
+    for (d = 0; d < sizeof delays / sizeof delays[0]; d++) {
+        unsigned delay = delays[d], r;
+        int mismatches = 0, saturated;
+
+        set_shift(&bin, delay, 0.0);
+        saturated = lip_rcmc_line(&bin, CELLS, input, output, input_f64,
+                                  output_f64);
+        for (r = 0; r < CELLS; r++) {
+            int inside = r + delay < CELLS;
+            unsigned part;
+
+            for (part = 0; part < 2; part++) {
+                uint32_t want = inside ? input[2 * (r + delay) + part] : 0;
+                double want_f64 = inside ? input_f64[2 * (r + delay) + part]
+                                         : 0.0;
+
+                mismatches += output[2 * r + part] != want;
+                mismatches += output_f64[2 * r + part] != want_f64;
+            }
+        }
+        snprintf(name, sizeof name, "RCMC delay of %u cells copies the line",
+                 delay);
+        check_true(name, mismatches == 0, mismatches);
+        snprintf(name, sizeof name, "RCMC delay of %u cells not saturated",
+                 delay);
+        check_true(name, saturated == 0, saturated);
+    }
+}
+
+/*
+ * A constant line keeps its value wherever all eight taps fall on the line.
+ * Near either end the taps off the line drop out, which we predict from the
+ * table alone.
+ */
+static void test_rcmc_constant(void)
+{
+    enum { CELLS = 250 };
+    static const double starts[] = {2.75, 0.5};
+    static const double level[2] = {0.75, -1.25};
+    uint32_t input[2 * CELLS], output[2 * CELLS];
+    double input_f64[2 * CELLS], output_f64[2 * CELLS];
+    struct lip_bin_geometry bin;
+    char name[96];
+    size_t s;
+    unsigned r, t, part;
+
+    for (r = 0; r < CELLS; r++)
+        for (part = 0; part < 2; part++) {
+            input[2 * r + part] = lip_fp_from_double(level[part]);
+            input_f64[2 * r + part] = level[part];
+        }
+
+    for (s = 0; s < sizeof starts / sizeof starts[0]; s++) {
+        unsigned offset = (unsigned)starts[s];
+        unsigned phase = (unsigned)((starts[s] - offset) * 64);
+        double worst_inside = 0.0, worst_edge = 0.0, smallest_loss = 1.0;
+        unsigned got_offset, got_phase;
+        int saturated = 0;
+
+        set_shift(&bin, starts[s], 0.0);
+        lip_phase_shift(&bin, 0, &got_offset, &got_phase, &saturated);
+        snprintf(name, sizeof name, "shift %.2f offset and phase", starts[s]);
+        check_true(name, got_offset == offset && got_phase == phase,
+                   got_offset * 100.0 + got_phase);
+        lip_rcmc_line(&bin, CELLS, input, output, input_f64, output_f64);
+
+        for (r = 0; r < CELLS; r++) {
+            long first = (long)r + (long)offset - 3;
+            long double gain = 0.0L;
+            int edge = first < 0 || first + 7 >= CELLS;
+
+            for (t = 0; t < LIP_INTERP_TAPS; t++)
+                if (first + (long)t >= 0 && first + (long)t < CELLS)
+                    gain += lip_fp_to_double(lip_interp_coef[phase][t]);
+            if (edge && fabsl(1.0L - gain) < smallest_loss)
+                smallest_loss = (double)fabsl(1.0L - gain);
+            for (part = 0; part < 2; part++) {
+                double want = (double)(gain * level[part]);
+                double error =
+                    fabs(lip_fp_to_double(output[2 * r + part]) - want) /
+                    fabs(level[part]);
+                double error_f64 =
+                    fabs(output_f64[2 * r + part] - want) / fabs(level[part]);
+
+                if (edge) {
+                    worst_edge = fmax(worst_edge, fmax(error, error_f64));
+                } else {
+                    double flat = fabs(output_f64[2 * r + part] - level[part]) /
+                                  fabs(level[part]);
+
+                    worst_inside = fmax(worst_inside, fmax(error, flat));
+                }
+            }
+        }
+        snprintf(name, sizeof name, "shift %.2f constant inside the line",
+                 starts[s]);
+        check_true(name, worst_inside < 1e-6, worst_inside);
+        snprintf(name, sizeof name, "shift %.2f partial windows at the ends",
+                 starts[s]);
+        check_true(name, worst_edge < 1e-6, worst_edge);
+        snprintf(name, sizeof name, "shift %.2f ends lose taps", starts[s]);
+        check_true(name, smallest_loss > 1e-3, smallest_loss);
+    }
+}
+
+/*
+ * Random lines and shifts against host binary32 arithmetic, which agrees
+ * with the bit-true operators while no value is subnormal. Half the lines
+ * start below 12 cells, and the other half climb past 64 cells.
+ */
+static void test_rcmc_random(void)
+{
+    enum { CELLS = 300, LINES = 200 };
+    uint32_t input[2 * CELLS], output[2 * CELLS];
+    double input_f64[2 * CELLS], output_f64[2 * CELLS];
+    struct lip_bin_geometry bin;
+    shift_value limit = (shift_value)64 << 64;
+    int mismatches = 0, mismatches_f64 = 0, flag_errors = 0;
+    int saturated_lines = 0, clipped_cells = 0;
+    unsigned line, r, t;
+
+    for (line = 0; line < LINES; line++) {
+        double start = (line & 1 ? 56.0 : 0.0) + 6.0 * (random_unit() + 1.0);
+        double slope = ldexp((random_unit() + 1.0) / 2.0, -6);
+        int expected = 0, saturated;
+
+        random_line(CELLS, 100.0, input, input_f64);
+        set_shift(&bin, start, slope);
+        bin.h0_low ^= (uint64_t)random_word() << 8;
+        saturated = lip_rcmc_line(&bin, CELLS, input, output, input_f64,
+                                  output_f64);
+
+        for (r = 0; r < CELLS; r++) {
+            shift_value shift = cell_shift(&bin, r);
+            unsigned offset = shift >= limit ? 64 : (unsigned)(shift >> 64);
+            unsigned phase = shift >= limit ? 0 : (unsigned)(shift >> 58) & 63;
+            long first = (long)r + (long)offset - 3;
+            unsigned part;
+
+            expected |= shift > limit;
+            clipped_cells += shift > limit;
+            for (part = 0; part < 2; part++) {
+                volatile float product[LIP_INTERP_TAPS];
+                volatile float left, right;
+                double terms[LIP_INTERP_TAPS];
+
+                for (t = 0; t < LIP_INTERP_TAPS; t++) {
+                    long index = first + (long)t;
+                    uint32_t sample = index >= 0 && index < CELLS
+                                          ? input[2 * index + part]
+                                          : 0;
+                    float weight = word_to_float(lip_interp_coef[phase][t]);
+
+                    product[t] = weight * word_to_float(sample);
+                    terms[t] = (double)weight * lip_fp_to_double(sample);
+                }
+                left = (product[0] + product[1]) + (product[2] + product[3]);
+                right = (product[4] + product[5]) + (product[6] + product[7]);
+                mismatches +=
+                    output[2 * r + part] != float_to_word(left + right);
+                mismatches_f64 +=
+                    output_f64[2 * r + part] !=
+                    ((terms[0] + terms[1]) + (terms[2] + terms[3])) +
+                        ((terms[4] + terms[5]) + (terms[6] + terms[7]));
+            }
+        }
+        flag_errors += saturated != expected;
+        saturated_lines += expected;
+    }
+    check_true("RCMC bit-true against host binary32", mismatches == 0,
+               mismatches);
+    check_true("RCMC float64 against the same sum", mismatches_f64 == 0,
+               mismatches_f64);
+    check_true("RCMC saturation flag per line", flag_errors == 0, flag_errors);
+    check_true("random lines cover saturation",
+               saturated_lines > 10 && saturated_lines < LINES - 10,
+               saturated_lines);
+    check_true("random lines cover clipped cells", clipped_cells > 100,
+               clipped_cells);
+}
+
+/* Small random job through passes R to C, with RCMC on or off */
+struct rcmc_run {
+    struct lip_sparse_memory *sparse;
+    struct lip_memory memory;
+    struct lip_channel channel;
+    struct lip_job job;
+    struct lip_model model;
+};
+
+static int rcmc_run_start(struct rcmc_run *run, uint32_t beta, uint64_t cell0,
+                          int rcmc)
+{
+    unsigned cells = 256, pulses = 256, i;
+    uint32_t *raw = malloc((size_t)cells * pulses * sizeof *raw);
+    uint32_t replica[64];
+    int result = 0;
+
+    memset(run, 0, sizeof *run);
+    run->sparse = lip_sparse_memory_new();
+    run->memory = lip_sparse_memory_port(run->sparse);
+    run->job.replica = 1;
+    run->job.looks_range = 1;
+    run->job.looks_azimuth = 1;
+    run->job.log2_nr = 8;
+    run->job.log2_np = 8;
+    run->job.chirp_length = 32;
+    run->job.aperture = 32;
+    run->job.work_base = 0x10000000ull;
+    run->job.out_base = 0x20000000ull;
+    run->job.out_stride = 2048;
+    run->job.rtable_base = 0x30000000ull;
+    run->job.atable_base = 0x30010000ull;
+    run->job.dce_base = 0x30020000ull;
+    run->job.geo[LIP_GEO_BETA] = beta;
+    run->job.geo[LIP_GEO_CELL0] = (uint32_t)cell0;
+    run->job.geo[LIP_GEO_CELL0 + 1] = (uint32_t)(cell0 >> 32);
+    run->channel.log2_nr = 8;
+    run->channel.log2_slots = 8;
+    run->channel.ring_base = 0x40000000ull;
+    run->channel.status_base = 0x50000000ull;
+
+    lip_scene_random(21, 3000.0, (size_t)cells * pulses, raw);
+    lip_scene_random(22, 0.5, 32, replica);
+    for (i = 0; i < 32; i++) {
+        lip_memory_write_word(&run->memory, run->job.rtable_base + 8 * i,
+                              lip_fp_from_int((int16_t)(replica[i] & 0xFFFF)));
+        lip_memory_write_word(&run->memory, run->job.rtable_base + 8 * i + 4,
+                              lip_fp_from_int((int16_t)(replica[i] >> 16)));
+    }
+    for (i = 0; i < pulses; i++)
+        lip_memory_write_word(&run->memory, run->job.atable_base + 4 * i,
+                              LIP_FP_ONE);
+    lip_scene_write_ring(&run->channel, 0, pulses, raw, &run->memory);
+    free(raw);
+
+    result |= lip_model_init(&run->model, &run->job, &run->channel,
+                             &run->memory);
+    run->model.rcmc = rcmc;
+    result |= lip_model_run_pass(&run->model, LIP_PASS_R);
+    result |= lip_model_run_pass(&run->model, LIP_PASS_A);
+    result |= lip_model_run_pass(&run->model, LIP_PASS_W);
+    result |= lip_model_run_pass(&run->model, LIP_PASS_B);
+    result |= lip_model_run_pass(&run->model, LIP_PASS_C);
+    return result;
+}
+
+static void rcmc_run_free(struct rcmc_run *run)
+{
+    lip_model_free(&run->model);
+    lip_sparse_memory_free(run->sparse);
+}
+
+static double rcmc_run_sqnr(const struct rcmc_run *run)
+{
+    size_t samples = (size_t)lip_job_valid_cells(&run->job) *
+                     lip_job_pulses(&run->job);
+    double *work = malloc(2 * samples * sizeof *work);
+    double sqnr;
+
+    lip_model_read_work(&run->model, &run->memory, work);
+    sqnr = lip_sqnr(work, lip_model_work_f64(&run->model), samples);
+    free(work);
+    return sqnr;
+}
+
+/*
+ * Lines of a beta = 1/4 job whose last valid cell is shifted past 64 cells,
+ * from 1/D - 1 in long double. A bin too close to the limit to decide is
+ * counted in close.
+ */
+static unsigned saturated_bins(const struct lip_job *job, unsigned *close)
+{
+    unsigned pulses = lip_job_pulses(job), bin, count = 0;
+    long double cell0 = ldexpl((long double)lip_geo_pair(job, LIP_GEO_CELL0),
+                               -32);
+    long double last = cell0 + lip_job_valid_cells(job) - 1;
+
+    *close = 0;
+    for (bin = 0; bin < pulses; bin++) {
+        long n = bin < pulses / 2 ? (long)bin : (long)bin - (long)pulses;
+        long double beta_nu = 0.25L * n / pulses;
+        long double shift =
+            last * (1.0L / sqrtl(1.0L - beta_nu * beta_nu) - 1.0L);
+
+        count += shift > 64.0L;
+        *close += fabsl(shift - 64.0L) < 1e-3L;
+    }
+    return count;
+}
+
+static void test_rcmc_pass(void)
+{
+    struct rcmc_run off, on;
+    struct lip_mismatch mismatch;
+    unsigned expected, close;
+    uint64_t found;
+    double sqnr;
+    int result;
+
+    /* No migration: RCMC is a plain copy, so both images agree bit for bit */
+    result = rcmc_run_start(&off, 0, 0, 0);
+    result |= rcmc_run_start(&on, 0, 0, 1);
+    check_true("zero-shift jobs run", result == 0, result);
+    found = lip_model_compare_pass(&on.model, LIP_PASS_C, &off.memory,
+                                   &mismatch);
+    check_true("zero-shift RCMC leaves pass C unchanged", found == 0,
+               (double)found);
+    rcmc_run_free(&on);
+    rcmc_run_free(&off);
+
+    /* beta = 1/4 and R_0 = 10,000 cells push the outer bins past 64 cells */
+    result = rcmc_run_start(&off, 0x40000000u, 10000ull << 32, 0);
+    result |= rcmc_run_start(&on, 0x40000000u, 10000ull << 32, 1);
+    check_true("migrating jobs run", result == 0, result);
+    expected = saturated_bins(&on.job, &close);
+    check_true("saturation bins clear of the limit", close == 0, close);
+    printf("pass C: %u of %u lines saturated\n", expected,
+           lip_job_pulses(&on.job));
+    check_true("saturated lines counted",
+               on.model.status.shift_saturated_lines == expected &&
+                   expected > 0,
+               on.model.status.shift_saturated_lines);
+    check_true("SHIFT_SAT set with RCMC", on.model.status.shift_saturated == 1,
+               on.model.status.shift_saturated);
+    check_true("SHIFT_SAT clear without RCMC",
+               off.model.status.shift_saturated == 0 &&
+                   off.model.status.shift_saturated_lines == 0,
+               off.model.status.shift_saturated);
+    found = lip_model_compare_pass(&on.model, LIP_PASS_C, &off.memory,
+                                   &mismatch);
+    check_true("RCMC changes a migrating pass C", found > 0, (double)found);
+    sqnr = rcmc_run_sqnr(&on);
+    check_true("pass C with RCMC bit-true against float64", sqnr > 110.0, sqnr);
+    rcmc_run_free(&on);
+    rcmc_run_free(&off);
+}
+
 /* Hand-worked packet sequence on a ring of 8 slots of 256 cells */
 static void test_ingest(void)
 {
@@ -749,6 +1159,11 @@ int main(int argc, char **argv)
     test_chain();
     test_ingest();
     test_phase();
+    test_interp_table();
+    test_rcmc_delay();
+    test_rcmc_constant();
+    test_rcmc_random();
+    test_rcmc_pass();
     printf("model: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }

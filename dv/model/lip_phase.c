@@ -355,11 +355,7 @@ void lip_phase_shift(const struct lip_bin_geometry *geometry, unsigned cell,
     *phase = (unsigned)(shift.low >> 58);
 }
 
-/*
- * Pass C. The interpolation table and the tap alignment of lip_rcmc are not
- * specified yet, so we apply window times phasor only and evaluate the shifts
- * just for the saturation status.
- */
+/* Azimuth filter of pass C */
 
 int lip_phase_filter_bin(const struct lip_job *job, const uint32_t *window,
                          const double *window_f64, unsigned bin,

@@ -53,9 +53,10 @@ void lip_phase_shift(const struct lip_bin_geometry *geometry, unsigned cell,
                      unsigned *offset, unsigned *phase, int *saturated);
 
 /*
- * Pass C on one Doppler bin: the column holds the bin's samples in cell order
- * and is replaced by window times phasor times data. Shifts are evaluated for
- * the saturation status.
+ * Azimuth filter of pass C on one Doppler bin. The column holds the bin's
+ * samples in cell order and is replaced by window times phasor times data.
+ * RCMC, when enabled, runs ahead of this in lip_rcmc_line. The shifts are
+ * evaluated here as well and flag saturation.
  */
 int lip_phase_filter_bin(const struct lip_job *job, const uint32_t *window,
                          const double *window_f64, unsigned bin,
