@@ -419,7 +419,7 @@ Range cell migration correction
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``lip_rcmc`` resamples each pass C line at the positions given by the RCMC
-shift. Output cell r of a line with N_v = N_r - N_c valid cells is an 8-tap
+shift, and its output is the data sample x of the azimuth filter. Output cell r of a line with N_v = N_r - N_c valid cells is an 8-tap
 interpolation around input cell r + off(r), where off(r) and ph(r) are the
 offset (0 to 64) and phase (0 to 63) of sh_k(r) defined above:
 
