@@ -1,0 +1,234 @@
+Corner turn
+===========
+
+``lip_ct`` is the only unit that reads memory for processing, and it writes
+the results of passes A, B and C. It has three parts that run independently
+once a pass has started: a reader that issues bursts and collects the data in
+a return buffer, an emitter that turns the returned beats into the read
+stream, and a writer that packs the returning stream into work buffer blocks.
+The pass parameters are registered on ``start``, the parts begin one cycle
+later, and ``busy`` stays high until all three are idle.
+
+Reader
+------
+
+The reader walks the addresses of the pass as bursts. Before an AR goes out,
+the reader takes room for all of its beats from the 256-entry return buffer
+(8 KB, one ``lip_ram_1r1w`` of 256 x 256 bits). The room comes back when the
+emitter takes the beat out. Because of that reservation an R beat can always
+be written, so ``lip_rd_if`` has no R ready, and a slow consumer only holds up
+new ARs. Reads use the single ID 0, so beats return in issue order and need no
+tags.
+
+.. list-table:: Reads per pass
+   :header-rows: 1
+
+   * - Pass
+     - Bursts
+   * - R
+     - range window table (N_c x 4 bytes) or replica (N_c x 8 bytes), up to 16
+       beats
+   * - W
+     - azimuth window table (N_p x 4 bytes), up to 16 beats
+   * - A
+     - first the slot status words of the segment, one beat of four slots per
+       read, then each ring slot in pulse order, up to 16 beats
+   * - B, D
+     - every block of the work buffer in address order, one 2-beat burst each
+   * - C
+     - blocks (cp, g) with g outer and cp inner, one 2-beat burst each
+
+Every burst is split at 4 KB boundaries. With 2-beat reads the 256 entries
+allow up to 128 reads in flight, and at 250 cycles of latency a stream of two
+samples per cycle needs about 63 of them.
+
+Emitter
+-------
+
+The emitter moves beats from the return buffer into a 4-beat FIFO and splits
+the head beat into stream samples, one per cycle. A sample is launched only
+when the 8-entry output FIFO has room for it, counting the samples still in
+the pipeline, so the pipeline never stalls and backpressure never reaches
+through it. Every sample passes through three pipeline stages: a register
+after the beat select, then the two stages of ``lip_i2f`` in pass A or a plain
+delay in the other passes.
+
+.. list-table:: Read stream
+   :header-rows: 1
+
+   * - Pass
+     - Samples per beat
+     - ``last``
+     - ``tag``
+   * - R
+     - 8 window values or 4 replica samples on lane 0
+     - end of the table
+     - 0
+   * - W
+     - 8 window values on lane 0
+     - end of the table
+     - 0
+   * - A
+     - 8 raw samples, converted, on lane 0
+     - end of each pulse
+     - pulse number
+   * - B, D
+     - 2 beats of (cell 2cp, cell 2cp+1)
+     - end of each cell pair
+     - cp
+   * - C
+     - 2 beats of (cell 2cp, cell 2cp+1)
+     - end of each group
+     - g in 7:2, bin in 1:0
+
+``eop`` is asserted with the last sample of the pass. In pass A each accepted
+sample is also sent on ``raw`` one cycle later, so ``lip_dce`` sees exactly
+the samples the datapath took. Note that ``raw`` has no ready.
+
+The status beats of pass A are checked here as they arrive. Slot s of the
+segment is good when its first word holds P0 + j and bits 3:0 of its second
+word are zero. Up to four slots are checked per beat, and
+``evt.slot_bad`` is then pulsed once per bad slot, one pulse per cycle. The
+status words of slots outside the segment that share a beat with it are
+ignored. The ring must have at least four slots.
+
+Writer
+------
+
+The writer collects complete blocks as pairs of 256-bit W beats in an 8-beat
+FIFO. An AW is issued only for a block whose two beats are both in the FIFO,
+and the W beats are sent only for AWs already accepted. The W beats owed to
+the memory port are therefore always at the head of the FIFO, which is what
+makes a stop safe. Passes B and C pack two stream beats into one W beat in
+the order they arrive, and B writes blocks in address order while C writes
+them in group order, both in place. Up to 256 writes may wait for their B
+response.
+
+Write-combining buffer
+^^^^^^^^^^^^^^^^^^^^^^
+
+Pass A receives one range line per pulse and keeps cells 0 to N_r - N_c - 1.
+The buffer holds four lines, one per pulse of a group, each in its own
+``lip_ram_1r1w`` of 2^(LOG2_N-1) words of two cells (128 bits). A sample pair
+is written as one word when its odd cell arrives, so each line RAM sees at
+most one write every other cycle. Block (cp, pq) is read out as two beats:
+beat 0 from lines 0 and 1 and beat 1 from lines 2 and 3, both at word cp.
+
+The buffer behaves as a FIFO per cell pair. A block can be drained as soon as
+pulse 4pq + 3 has written cell pair cp, so the drain runs alongside the
+fourth pulse instead of after it. The next group may write cell pair cp of a
+line only after block (cp, pq) has been read out. For example, with
+N_r = 2,048 and N_c = 128 the drain of group pq has about 2,000 cycles of
+lead before the first pulse of group pq + 1 catches up with it, and only a W
+channel that is slower than that for a whole group stalls the input. The
+drain stalls on a full W FIFO and never overwrites a block.
+
+Stop
+----
+
+On ``stop`` the reader issues nothing new. An AR or AW whose valid is already
+high is completed, because AXI does not allow it to be withdrawn. Returning
+beats are taken out and dropped, the read stream goes quiet from the next
+cycle, and the write stream is accepted and dropped. The writer still sends
+every W beat it owes for accepted AWs and waits for their B responses. The
+unit then drops ``busy``. A stop in the cycle of ``start`` cancels the pass
+before anything is issued, and a stop in the cycle after it is presented
+again one cycle later, when the parts are running.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LOG2_N``
+     - 14
+     - log2 of the longest line, sets the WCB and counter widths
+   * - ``RBUF_LOG2``
+     - 8
+     - log2 of the return buffer depth in beats, reduced only for the formal
+       proof
+
+Verification
+------------
+
+The unit testbench (``make test-ct``) drives ``pass.ctl`` directly. A memory
+model returns reads after 100 to 250 cycles and stalls AR, R, AW, W and B at
+random, and a datapath stand-in loops the read stream back into the write
+stream with random latency and backpressure, applying a multiplication by -j
+to every sample. Expected streams and memory images are built in the
+testbench from the layouts of the interface specification, with its own
+int16 conversion. The bound checker ``lip_ct_chk`` holds the handshake,
+reservation and WCB assertions, and tracks every block of the work buffer
+for sizes up to 2^16 blocks.
+
+.. list-table:: Unit test cases
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - R window, R replica, W window
+     - table reads, a partial last beat, stream content
+   * - A ring wrap, bad slots
+     - ring and status wrap, P0 not a multiple of 4, slot_bad count, raw tap,
+       CT placement
+   * - A count wrap
+     - pulse counts crossing 2^32
+   * - B, C, D random
+     - block reads, stream order and tags, in-place write-back
+   * - A slow W channel
+     - WCB with W stalled 85% and AW 60% of cycles
+   * - A, B, C, D throughput
+     - rate at 250 cycles of latency without backpressure, fails below 0.95
+       of the target, and 128 reads in flight for B, C and D
+   * - B stop at 128 reads, B, C and A stop mid-pass
+     - no request after stop, owed W beats sent, all R and B collected, then
+       a clean pass B
+
+.. list-table:: Measured rates (N_r = N_p = 256, N_c = 32)
+   :header-rows: 1
+
+   * - Pass
+     - Samples per cycle
+     - Target
+   * - A
+     - 0.995
+     - 1
+   * - B
+     - 1.981
+     - 2
+   * - C
+     - 1.981
+     - 2
+   * - D
+     - 1.982
+     - 2
+
+The rates include the first 250 cycles of latency and the drain at the end of
+the pass.
+
+Formal proof
+^^^^^^^^^^^^
+
+``make formal-ct`` runs a SymbiYosys proof on ``lip_ct`` with N_r = N_p = 8,
+N_c = 4 (four blocks), ``LOG2_N`` = 3 and an 8-beat return buffer. The
+environment may start any of passes A to D whenever the unit is idle, stop a
+pass at any time, stall every AXI channel and return read beats and B
+responses at any time, and feed the write stream at any rate, as long as it
+never returns more samples than it was sent. The solver picks one block to
+watch. The proof asserts that the block is written at most once per pass,
+never before its read in passes B and C has completed, and never read while
+its write waits for the B response, and that a pass that was not stopped has
+written it by the time ``busy`` falls. Sample data are held at zero and all
+flip-flops start at zero in the proof, because no property depends on data
+and the control state is reset in the first cycle anyway.
+
+The proof is bounded at 40 cycles. The cover task shows that complete passes
+B and C fit in that depth (the earliest ends at cycle 38), but a complete
+pass A does not, so for pass A only the write-once and ordering checks are
+proved over its first 40 cycles. The bounded run takes about half an hour
+with ``abc bmc3``. The same properties run as concurrent assertions in
+``lip_ct_chk`` during every simulation.

@@ -1,0 +1,285 @@
+// Assertions on lip_ct, bound into every instance
+`ifndef SYNTHESIS
+// The pass, work area and response inputs feed only the per-block tracking,
+// which is not generated at full size
+/* verilator lint_off UNUSEDSIGNAL */
+module lip_ct_chk
+  import lip_pkg::*;
+#(
+    parameter int LOG2_N = LOG2_N_MAX,
+    parameter int RBUF_LOG2 = 8,
+    // Per-block bookkeeping only up to this many blocks
+    parameter int TRACK_LOG2 = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic stop,
+    input pass_t pass,
+    input logic busy,
+    input addr_t work_base,
+    input logic [LOG2_N-1:0] cell_pairs,
+    input log2n_t log2_np,
+
+    input logic ar_valid,
+    input logic ar_ready,
+    input addr_t ar_addr,
+    input axi_len_t ar_len,
+    input logic r_valid,
+    input logic r_last,
+    input logic [8:0] reads_in_flight,
+    input logic [RBUF_LOG2:0] reserved,
+    input logic [RBUF_LOG2:0] stored,
+
+    input logic  aw_valid,
+    input logic  aw_ready,
+    input addr_t aw_addr,
+    input logic  w_valid,
+    input logic  w_ready,
+    input logic  w_last,
+    input logic  b_valid,
+
+    input logic out_valid,
+    input logic out_ready,
+    input logic out_last,
+    input tag_t out_tag,
+    input logic out_stopping,
+
+    input logic [3:0] wcb_write,
+    input logic [LOG2_N-2:0] wcb_write_addr,
+    input logic wcb_read_low,
+    input logic wcb_read_high,
+    input logic [LOG2_N-2:0] wcb_read_addr,
+    input logic pipe_push,
+    input logic out_in_ready,
+    input logic w_push,
+    input logic w_fifo_in_ready
+);
+
+  localparam int RBUF_DEPTH = 1 << RBUF_LOG2;
+  localparam int WORDS = 1 << (LOG2_N - 1);
+  localparam int BLOCK_W = 2 * LOG2_N - 3;
+  localparam bit TRACK = BLOCK_W <= TRACK_LOG2;
+  localparam int BLOCKS = TRACK ? (1 << BLOCK_W) : 1;
+
+  // Handshakes
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar_addr
+  ) && $stable(
+      ar_len
+  ));
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_valid && !aw_ready |=> aw_valid && $stable(
+      aw_addr
+  ));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+      w_last
+  ));
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready && !stop |=> out_valid && $stable(
+      out_last
+  ) && $stable(
+      out_tag
+  ));
+  a_out_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) out_stopping |-> !out_valid);
+
+  // Return buffer reservation
+  a_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= (RBUF_LOG2 + 1)'(RBUF_DEPTH));
+  a_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= reserved);
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    9'(reserved) >= reads_in_flight + 9'(stored));
+  a_no_stray_r :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> reads_in_flight != '0);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_push |-> out_in_ready);
+  a_w_room :
+  assert property (@(posedge clk) disable iff (!rst_n) w_push |-> w_fifo_in_ready);
+
+  // Busy covers every read and write response
+  a_idle_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !busy |-> reads_in_flight == '0 && !ar_valid && !aw_valid && !w_valid);
+  a_no_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !r_valid);
+
+  // WCB entries: written once, read out, then refilled
+  logic [3:0][WORDS-1:0] wcb_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      // At full size this clears 4 x 8192 flags in one go, which is fine in a checker
+      /* verilator lint_off WIDTHCONCAT */
+      wcb_full <= '0;
+      /* verilator lint_on WIDTHCONCAT */
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        if (wcb_write[i]) wcb_full[i][wcb_write_addr] <= 1'b1;
+      end
+      if (wcb_read_low) begin
+        wcb_full[0][wcb_read_addr] <= 1'b0;
+        wcb_full[1][wcb_read_addr] <= 1'b0;
+      end
+      if (wcb_read_high) begin
+        wcb_full[2][wcb_read_addr] <= 1'b0;
+        wcb_full[3][wcb_read_addr] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 4; i++) begin : g_wcb
+    a_wcb_refill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wcb_write[i] |-> !wcb_full[i][wcb_write_addr]);
+  end
+
+  a_wcb_drain_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wcb_read_low |-> wcb_full[0][wcb_read_addr] && wcb_full[1][wcb_read_addr]);
+  a_wcb_drain_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wcb_read_high |-> wcb_full[2][wcb_read_addr] && wcb_full[3][wcb_read_addr]);
+
+  // Every block written once per pass, never before its read, never read while written
+  if (TRACK) begin : g_track
+    logic [BLOCKS-1:0] written;
+    logic [BLOCKS-1:0] read_done;
+    logic [BLOCKS-1:0] write_open;
+    logic [BLOCK_W-1:0] read_queue[RBUF_DEPTH];
+    logic [BLOCK_W-1:0] write_queue[512];
+    logic [RBUF_LOG2-1:0] read_head;
+    logic [RBUF_LOG2-1:0] read_tail;
+    logic [8:0] write_head;
+    logic [8:0] write_tail;
+    logic [BLOCK_W:0] write_total;
+    logic stopped;
+    pass_t pass_q;
+    logic block_pass;
+    logic writes_pass;
+    logic [BLOCK_W-1:0] ar_block;
+    logic [BLOCK_W-1:0] aw_block;
+    logic [BLOCK_W:0] blocks;
+
+    assign ar_block = BLOCK_W'((ar_addr - work_base) >> 6);
+    assign aw_block = BLOCK_W'((aw_addr - work_base) >> 6);
+    assign block_pass = pass_q inside {PASS_B, PASS_C, PASS_D};
+    assign writes_pass = pass_q inside {PASS_A, PASS_B, PASS_C};
+    assign blocks = (BLOCK_W + 1)'(cell_pairs) << (log2_np - log2n_t'(2));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        /* verilator lint_off WIDTHCONCAT */
+        write_open <= '0;
+        /* verilator lint_on WIDTHCONCAT */
+        write_head <= '0;
+        write_tail <= '0;
+        read_head <= '0;
+        read_tail <= '0;
+        pass_q <= PASS_NONE;
+        stopped <= 1'b0;
+      end else begin
+        if (start) begin
+          /* verilator lint_off WIDTHCONCAT */
+          written <= '0;
+          read_done <= '0;
+          /* verilator lint_on WIDTHCONCAT */
+          write_total <= '0;
+          stopped <= 1'b0;
+          pass_q <= pass;
+        end
+        if (stop) stopped <= 1'b1;
+
+        if (ar_valid && ar_ready) begin
+          read_queue[read_tail] <= ar_block;
+          read_tail <= read_tail + RBUF_LOG2'(1);
+        end
+        if (r_valid && r_last) begin
+          if (block_pass) read_done[read_queue[read_head]] <= 1'b1;
+          read_head <= read_head + RBUF_LOG2'(1);
+        end
+
+        if (aw_valid && aw_ready) begin
+          written[aw_block] <= 1'b1;
+          write_open[aw_block] <= 1'b1;
+          write_total <= write_total + (BLOCK_W + 1)'(1);
+          write_queue[write_tail] <= aw_block;
+          write_tail <= write_tail + 9'd1;
+        end
+        if (b_valid) begin
+          write_open[write_queue[write_head]] <= 1'b0;
+          write_head <= write_head + 9'd1;
+        end
+      end
+    end
+
+    a_write_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && aw_ready |-> !written[aw_block]);
+    a_write_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && aw_ready && pass_q inside {PASS_B, PASS_C} |-> read_done[aw_block]);
+    a_read_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && ar_ready && block_pass |-> !write_open[ar_block]);
+    a_every_block :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        busy
+    ) && writes_pass && !stopped |-> write_total == blocks);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lip_ct lip_ct_chk #(
+    .LOG2_N(LOG2_N),
+    .RBUF_LOG2(RBUF_LOG2)
+) u_ct_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (pass.ctl.start),
+    .stop           (pass.ctl.stop),
+    .pass           (pass.ctl.pass),
+    .busy           (busy),
+    .work_base      (work_base),
+    .cell_pairs     (cell_pairs),
+    .log2_np        (log2_np),
+    .ar_valid       (rd.ar_valid),
+    .ar_ready       (rd.ar_ready),
+    .ar_addr        (rd.ar_addr),
+    .ar_len         (rd.ar_len),
+    .r_valid        (rd.r_valid),
+    .r_last         (rd.r_last),
+    .reads_in_flight(reads_in_flight),
+    .reserved       (reserved),
+    .stored         (stored),
+    .aw_valid       (wr.aw_valid),
+    .aw_ready       (wr.aw_ready),
+    .aw_addr        (wr.aw_addr),
+    .w_valid        (wr.w_valid),
+    .w_ready        (wr.w_ready),
+    .w_last         (wr.w_last),
+    .b_valid        (wr.b_valid),
+    .out_valid      (rd_out.valid),
+    .out_ready      (rd_out.ready),
+    .out_last       (rd_out.last),
+    .out_tag        (rd_out.tag),
+    .out_stopping   (u_emit.stopping),
+    .wcb_write      (u_wr.u_wcb.write_enable),
+    .wcb_write_addr (u_wr.u_wcb.pair[LOG2_N-2:0]),
+    .wcb_read_low   (u_wr.u_wcb.read_low),
+    .wcb_read_high  (u_wr.u_wcb.read_high),
+    .wcb_read_addr  (u_wr.u_wcb.drain_pair[LOG2_N-2:0]),
+    .pipe_push      (u_emit.pipe_push),
+    .out_in_ready   (u_emit.out_in_ready),
+    .w_push         (u_wr.push),
+    .w_fifo_in_ready(u_wr.fifo_in_ready)
+);
+`endif
