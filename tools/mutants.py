@@ -129,7 +129,11 @@ def run_one(row, jobs):
     lines = open(target).read().split("\n")
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "line gone"
+        # The line may have moved since the draw; it is gone only if its text is
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return ident, "line gone"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     open(target, "w").write("\n".join(lines))
