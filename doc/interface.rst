@@ -157,7 +157,12 @@ pending P0 (a firmware write, or the raw pass of an overlapping job), and that
 job keeps its pulses protected all the same. The floor is 0 after reset. It moves to P0 + N_p - L_sa of each job
 whose raw pass completes, and firmware can move it by writing
 ``CHn_RELEASE``. Every move of the floor is forward only: a value v is taken
-when (v - floor) mod 2^32 < 2^31 and ignored otherwise.
+when (v - floor) mod 2^32 < 2^31 and ignored otherwise. The new value reaches
+the overflow check a few cycles after the APB write completes, so a pulse
+header that arrives just after the write can still be checked against the old
+value. Firmware that must order a release against a pulse reads
+``CHn_RELEASE`` back first, because a read that returns the new value means
+the check uses it too.
 
 The CS build, which is not built yet, keeps its ring in the corner-turn
 layout and gathers four pulses per channel before it writes each 32-byte
