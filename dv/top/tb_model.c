@@ -1,0 +1,280 @@
+/* Scenes and the reference model for the chain tests */
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lip_geometry.h"
+#include "lip_measure.h"
+#include "lip_model.h"
+#include "lip_scene.h"
+#include "tb_top.h"
+
+static struct lip_geometry geometry;
+static struct lip_job job;
+static struct lip_channel channel;
+static struct lip_model model;
+static int model_ready;
+static struct lip_sparse_memory *sparse;
+static struct lip_memory model_memory;
+
+static uint32_t *scene[2];
+static unsigned scene_cells[2];
+static unsigned scene_pulses[2];
+
+int tb_scene_word(int channel_no, int row, int cell)
+{
+    if (channel_no < 0 || channel_no > 1 || !scene[channel_no] ||
+        (unsigned)row >= scene_pulses[channel_no] ||
+        (unsigned)cell >= scene_cells[channel_no])
+        return 0;
+    return (int)scene[channel_no][(size_t)row * scene_cells[channel_no] + cell];
+}
+
+/* Both memories get the same inputs */
+static void write_both(uint64_t address, uint32_t value)
+{
+    tb_mem_write_bytes(address, &value, sizeof value);
+    lip_memory_write_word(&model_memory, address, value);
+}
+
+static void default_geometry(void)
+{
+    memset(&geometry, 0, sizeof geometry);
+    geometry.wavelength = 0.031;
+    geometry.velocity = 7500.0;
+    geometry.prf = 2000.0;
+    geometry.sample_rate = 100e6;
+    geometry.chirp_rate = 1.25e14;
+    geometry.pulse_length = 0.64e-6;
+    geometry.range_first = 600e3;
+    geometry.doppler_centroid = 0.0;
+    geometry.beamwidth = 0.0002;
+}
+
+/*
+ * Sets up one RD job of the model. Kind 0 is a two-target scene, kind 1 a
+ * random scene. With preload set the ring and its status words are written
+ * into the testbench memory as well, otherwise the scene is kept for the
+ * digitizer and only the model memory holds the ring.
+ */
+int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
+                   int log2_np, int log2_slots, int p0, long long ring_base,
+                   long long status_base, long long work_base,
+                   long long out_base, long long table_base, int seed)
+{
+    struct lip_target targets[2];
+    unsigned cells, pulses, chirp, i;
+    uint32_t *window, *replica, *azimuth_window;
+    double *echo;
+
+    if (model_ready)
+        lip_model_free(&model);
+    model_ready = 0;
+    if (sparse)
+        lip_sparse_memory_free(sparse);
+    sparse = lip_sparse_memory_new();
+    model_memory = lip_sparse_memory_port(sparse);
+    default_geometry();
+
+    memset(&job, 0, sizeof job);
+    memset(&channel, 0, sizeof channel);
+    job.tag = (uint16_t)(0x100 + kind);
+    job.channel = channel_no;
+    job.mode = LIP_MODE_RD;
+    job.replica = 1;
+    job.format = LIP_FORMAT_SLC;
+    job.looks_range = 1;
+    job.looks_azimuth = 1;
+    job.log2_nr = log2_nr;
+    job.log2_np = log2_np;
+    job.chirp_length = lip_geometry_chirp_samples(&geometry);
+    job.aperture = 32;
+    job.azimuth_start = 16;
+    job.p0 = (uint32_t)p0;
+    job.work_base = (uint64_t)work_base;
+    job.out_base = (uint64_t)out_base;
+    job.rtable_base = (uint64_t)table_base;
+    job.atable_base = (uint64_t)table_base + 0x40000;
+    job.dce_base = (uint64_t)table_base + 0x80000;
+    channel.log2_nr = log2_nr;
+    channel.log2_slots = log2_slots;
+    channel.ring_base = (uint64_t)ring_base;
+    channel.status_base = (uint64_t)status_base;
+
+    lip_geometry_words(&geometry, &job);
+    job.azimuth_start = lip_geometry_azimuth_start(&geometry, &job);
+    cells = lip_job_range_cells(&job);
+    pulses = lip_job_pulses(&job);
+    chirp = job.chirp_length;
+    job.out_stride = (lip_job_output_samples(&job) * 8 + 63) / 64 * 64;
+
+    /* Scene */
+    free(scene[channel_no]);
+    scene[channel_no] = malloc((size_t)cells * pulses * sizeof(uint32_t));
+    scene_cells[channel_no] = cells;
+    scene_pulses[channel_no] = pulses;
+    if (kind == 0) {
+        double spacing = lip_geometry_cell_spacing(&geometry);
+
+        targets[0].range = geometry.range_first + (cells / 4) * spacing;
+        targets[0].pulse = pulses / 2;
+        targets[0].amplitude = 1.0;
+        targets[1].range = geometry.range_first + (cells / 2 + 17) * spacing;
+        targets[1].pulse = pulses / 4 + 0.5;
+        targets[1].amplitude = 0.5;
+        echo = malloc((size_t)2 * cells * pulses * sizeof *echo);
+        lip_scene_echo(&geometry, targets, 2, cells, pulses, echo);
+        lip_scene_quantize(echo, 8000.0, (size_t)cells * pulses,
+                           scene[channel_no]);
+        free(echo);
+    } else {
+        lip_scene_random((uint64_t)seed, 2000.0, (size_t)cells * pulses,
+                         scene[channel_no]);
+    }
+    lip_scene_write_ring(&channel, job.p0, pulses, scene[channel_no],
+                         &model_memory);
+    if (preload)
+        lip_scene_write_ring(&channel, job.p0, pulses, scene[channel_no],
+                             tb_mem_port());
+
+    /* Tables, Taylor windows in both directions */
+    window = malloc(chirp * sizeof *window);
+    replica = malloc(2 * chirp * sizeof *replica);
+    azimuth_window = malloc(pulses * sizeof *azimuth_window);
+    lip_window_taylor(chirp, -35.0, 5, window);
+    lip_scene_replica(&geometry, chirp, window, replica);
+    lip_window_taylor(pulses, -35.0, 5, azimuth_window);
+    for (i = 0; i < 2 * chirp; i++)
+        write_both(job.rtable_base + 4 * i, replica[i]);
+    for (i = 0; i < pulses; i++)
+        write_both(job.atable_base + 4 * i, azimuth_window[i]);
+    free(window);
+    free(replica);
+    free(azimuth_window);
+
+    if (lip_model_init(&model, &job, &channel, &model_memory))
+        return -1;
+    model_ready = 1;
+    return 0;
+}
+
+/* Job fields the firmware needs, by name */
+long long tb_chain_get(const char *name)
+{
+    if (!strcmp(name, "tag"))
+        return job.tag;
+    if (!strcmp(name, "chirp_length"))
+        return job.chirp_length;
+    if (!strcmp(name, "aperture"))
+        return job.aperture;
+    if (!strcmp(name, "azimuth_start"))
+        return job.azimuth_start;
+    if (!strcmp(name, "out_stride"))
+        return job.out_stride;
+    if (!strcmp(name, "rtable_base"))
+        return (long long)job.rtable_base;
+    if (!strcmp(name, "atable_base"))
+        return (long long)job.atable_base;
+    if (!strcmp(name, "dce_base"))
+        return (long long)job.dce_base;
+    if (!strcmp(name, "replica"))
+        return job.replica;
+    if (!strncmp(name, "geo", 3))
+        return job.geo[atoi(name + 3) & (LIP_GEO_WORDS - 1)];
+    fprintf(stderr, "tb_chain_get: unknown field %s\n", name);
+    return -1;
+}
+
+void tb_chain_preload(void)
+{
+    int channel_no = job.channel;
+
+    if (scene[channel_no])
+        lip_scene_write_ring(&channel, job.p0, scene_pulses[channel_no],
+                             scene[channel_no], tb_mem_port());
+}
+
+/*
+ * Runs one pass of the model and, with compare set, compares every region it
+ * wrote with the testbench memory. Returns the mismatching word count, or -1
+ * when the model cannot run the pass.
+ */
+long long tb_chain_pass(int pass, int compare)
+{
+    struct lip_mismatch first;
+    uint64_t mismatches;
+
+    if (!model_ready)
+        return -1;
+    if (lip_model_run_pass(&model, (enum lip_pass)pass)) {
+        printf("model: pass %d did not run\n", pass);
+        return -1;
+    }
+    if (!compare)
+        return 0;
+    memset(&first, 0, sizeof first);
+    mismatches = lip_model_compare_pass(&model, (enum lip_pass)pass,
+                                        tb_mem_port(), &first);
+    if (mismatches)
+        printf("pass %d: %llu words differ, first at 0x%010llx: "
+               "expected 0x%08x, seen 0x%08x\n",
+               pass, (unsigned long long)mismatches,
+               (unsigned long long)first.address, first.expected,
+               first.actual);
+    return (long long)mismatches;
+}
+
+int tb_chain_slot_bad(void)
+{
+    return model_ready ? (int)model.status.slot_bad_count : -1;
+}
+
+/* Image measures of the testbench memory against the float64 path */
+int tb_chain_measure(int point)
+{
+    unsigned cells = lip_job_valid_cells(&job);
+    unsigned samples = lip_job_output_samples(&job);
+    size_t count = (size_t)cells * samples;
+    double *image;
+    const double *reference;
+    struct lip_point_measure seen, expected;
+    unsigned cell_guess, sample_guess;
+    int result = 0;
+
+    if (!model_ready)
+        return -1;
+    image = malloc(2 * count * sizeof *image);
+    lip_model_read_image(&model, tb_mem_port(), image);
+    reference = lip_model_image_f64(&model);
+    printf("SQNR against float64: %.2f dB\n",
+           lip_sqnr(image, reference, count));
+    if (point) {
+        cell_guess = lip_job_range_cells(&job) / 4;
+        sample_guess = lip_job_pulses(&job) / 2 - job.azimuth_start;
+        if (lip_measure_point(image, cells, samples, cell_guess, sample_guess,
+                              16, &seen) ||
+            lip_measure_point(reference, cells, samples, cell_guess,
+                              sample_guess, 16, &expected)) {
+            printf("point measure failed near cell %u sample %u\n",
+                   cell_guess, sample_guess);
+            result = -1;
+        } else {
+            printf("peak range %.4f (float64 %.4f), azimuth %.4f (float64 "
+                   "%.4f)\n",
+                   seen.range.position, expected.range.position,
+                   seen.azimuth.position, expected.azimuth.position);
+            printf("PSLR range %.3f dB (float64 %.3f), azimuth %.3f dB "
+                   "(float64 %.3f)\n",
+                   seen.range.pslr_db, expected.range.pslr_db,
+                   seen.azimuth.pslr_db, expected.azimuth.pslr_db);
+            printf("ISLR range %.3f dB (float64 %.3f), azimuth %.3f dB "
+                   "(float64 %.3f)\n",
+                   seen.range.islr_db, expected.range.islr_db,
+                   seen.azimuth.islr_db, expected.azimuth.islr_db);
+        }
+    }
+    free(image);
+    return result;
+}

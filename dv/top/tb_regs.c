@@ -1,0 +1,135 @@
+/* Register map for the firmware driver, taken from the software header */
+#include <stdio.h>
+#include <string.h>
+
+#include "lip_regs.h"
+
+struct entry {
+    const char *name;
+    unsigned address;
+    unsigned mask;
+};
+
+#define REG(name) {#name, LIP_REG_##name, 0xFFFFFFFFu}
+#define FIELD(reg, field, prefix)                                             \
+    {#reg "." #field, LIP_REG_##reg, prefix##_##field##_MASK}
+#define CH_REG(n, name) {"CH" #n "_" #name, LIP_REG_CH_##name(n), 0xFFFFFFFFu}
+#define STAT(n, name) {"CH" #n "_" #name, LIP_REG_STAT_##name(n), 0xFFFFFFFFu}
+#define STATS(n)                                                              \
+    STAT(n, PULSES_LO), STAT(n, PULSES_HI), STAT(n, SAMPLES_LO),              \
+        STAT(n, SAMPLES_HI), STAT(n, GAP_EVENTS), STAT(n, GAP_PULSES),        \
+        STAT(n, GAP_FIRST), STAT(n, DUPLICATES), STAT(n, RESYNCS),            \
+        STAT(n, SHORT), STAT(n, LONG), STAT(n, OVERFLOWS),                    \
+        STAT(n, WRITE_ERRORS), STAT(n, LAST_COUNT), STAT(n, LAST_VALID),      \
+        STAT(n, SUM_I_LO), STAT(n, SUM_I_HI), STAT(n, SUM_Q_LO),              \
+        STAT(n, SUM_Q_HI), STAT(n, POWER_LO), STAT(n, POWER_HI)
+#define CHANNEL(n)                                                            \
+    CH_REG(n, CTRL), CH_REG(n, CFG), CH_REG(n, RING_BASE_LO),                 \
+        CH_REG(n, RING_BASE_HI), CH_REG(n, STATUS_BASE_LO),                   \
+        CH_REG(n, STATUS_BASE_HI), CH_REG(n, GAP_LIMIT),                      \
+        CH_REG(n, DUP_WINDOW), CH_REG(n, RELEASE), STATS(n)
+#define GEO(i) {"JOB_GEO" #i, LIP_REG_JOB_GEO(i), 0xFFFFFFFFu}
+
+static const struct entry map[] = {
+    /* Global registers and fields */
+    REG(ID), REG(VERSION), REG(BUILD), REG(CTRL), REG(CMD), REG(STATUS),
+    REG(SUBMIT_RESULT), REG(UPDATE_SLOT), REG(UPDATE_RESULT), REG(IRQ_STATUS),
+    REG(IRQ_ENABLE),
+    FIELD(BUILD, BUILD, LIP_BUILD), FIELD(BUILD, LOG2_N, LIP_BUILD),
+    FIELD(CTRL, QUIESCE, LIP_CTRL), FIELD(CTRL, STEP, LIP_CTRL),
+    FIELD(CMD, SUBMIT, LIP_CMD), FIELD(CMD, UPDATE, LIP_CMD),
+    FIELD(CMD, RESUME, LIP_CMD), FIELD(CMD, ABORT0, LIP_CMD),
+    FIELD(CMD, ABORT1, LIP_CMD),
+    FIELD(STATUS, IDLE, LIP_STATUS), FIELD(STATUS, ACTIVE, LIP_STATUS),
+    FIELD(STATUS, HELD, LIP_STATUS), FIELD(STATUS, QUIESCED, LIP_STATUS),
+    FIELD(STATUS, QUEUE_COUNT, LIP_STATUS), FIELD(STATUS, PASS, LIP_STATUS),
+    FIELD(STATUS, SLOT, LIP_STATUS), FIELD(STATUS, DONE_COUNT, LIP_STATUS),
+    FIELD(SUBMIT_RESULT, DONE, LIP_SUBMIT_RESULT),
+    FIELD(SUBMIT_RESULT, OK, LIP_SUBMIT_RESULT),
+    FIELD(SUBMIT_RESULT, REASON, LIP_SUBMIT_RESULT),
+    FIELD(SUBMIT_RESULT, SLOT, LIP_SUBMIT_RESULT),
+    FIELD(UPDATE_SLOT, SLOT, LIP_UPDATE_SLOT),
+    FIELD(UPDATE_RESULT, DONE, LIP_UPDATE_RESULT),
+    FIELD(UPDATE_RESULT, OK, LIP_UPDATE_RESULT),
+    FIELD(UPDATE_RESULT, REASON, LIP_UPDATE_RESULT),
+    FIELD(IRQ_STATUS, JOB_DONE, LIP_IRQ), FIELD(IRQ_STATUS, JOB_ERROR, LIP_IRQ),
+    FIELD(IRQ_STATUS, HOLD, LIP_IRQ), FIELD(IRQ_STATUS, OVERFLOW0, LIP_IRQ),
+    FIELD(IRQ_STATUS, OVERFLOW1, LIP_IRQ), FIELD(IRQ_STATUS, RESYNC0, LIP_IRQ),
+    FIELD(IRQ_STATUS, RESYNC1, LIP_IRQ), FIELD(IRQ_STATUS, GAP0, LIP_IRQ),
+    FIELD(IRQ_STATUS, GAP1, LIP_IRQ), FIELD(IRQ_STATUS, WRERR0, LIP_IRQ),
+    FIELD(IRQ_STATUS, WRERR1, LIP_IRQ), FIELD(IRQ_STATUS, QUIESCED, LIP_IRQ),
+    FIELD(IRQ_STATUS, CFG_REJECT, LIP_IRQ),
+
+    /* Channels, fields shared by both */
+    CHANNEL(0), CHANNEL(1),
+    {"CHn_CTRL.ENABLE", LIP_REG_CH_CTRL(0), LIP_CH_CTRL_ENABLE_MASK},
+    {"CHn_CFG.LOG2_NR", LIP_REG_CH_CFG(0), LIP_CH_CFG_LOG2_NR_MASK},
+    {"CHn_CFG.LOG2_SLOTS", LIP_REG_CH_CFG(0), LIP_CH_CFG_LOG2_SLOTS_MASK},
+    {"CHn_BASE_LO.ADDRESS", LIP_REG_CH_RING_BASE_LO(0), LIP_CH_BASE_LO_MASK},
+    {"CHn_BASE_HI.ADDRESS", LIP_REG_CH_RING_BASE_HI(0), LIP_CH_BASE_HI_MASK},
+    {"CHn_LAST_VALID.VALID", LIP_REG_STAT_LAST_VALID(0),
+     LIP_STAT_LAST_VALID_MASK},
+
+    /* Completion records */
+    REG(DONE_TAG), REG(DONE_STATUS), REG(DONE_ERR_ADDR_LO),
+    REG(DONE_ERR_ADDR_HI), REG(DONE_SLOT_BAD), REG(DONE_NONFINITE),
+    REG(DONE_POP),
+    FIELD(DONE_TAG, TAG, LIP_DONE_TAG), FIELD(DONE_TAG, SLOT, LIP_DONE_TAG),
+    FIELD(DONE_TAG, CHANNEL, LIP_DONE_TAG), FIELD(DONE_TAG, VALID, LIP_DONE_TAG),
+    FIELD(DONE_STATUS, ABORTED, LIP_DONE_STATUS),
+    FIELD(DONE_STATUS, READ_ERR, LIP_DONE_STATUS),
+    FIELD(DONE_STATUS, WRITE_ERR, LIP_DONE_STATUS),
+    FIELD(DONE_STATUS, SLOT_BAD, LIP_DONE_STATUS),
+    FIELD(DONE_STATUS, SHIFT_SAT, LIP_DONE_STATUS),
+    FIELD(DONE_STATUS, NONFINITE, LIP_DONE_STATUS),
+    FIELD(DONE_STATUS, ERR_RESP, LIP_DONE_STATUS),
+
+    /* Staging bank */
+    REG(JOB_CTRL), REG(JOB_SIZE), REG(JOB_CHIRP_LEN), REG(JOB_APERTURE),
+    REG(JOB_AZ_START), REG(JOB_P0), REG(JOB_WORK_BASE_LO),
+    REG(JOB_WORK_BASE_HI), REG(JOB_OUT_BASE_LO), REG(JOB_OUT_BASE_HI),
+    REG(JOB_OUT_STRIDE), REG(JOB_RTABLE_BASE_LO), REG(JOB_RTABLE_BASE_HI),
+    REG(JOB_ATABLE_BASE_LO), REG(JOB_ATABLE_BASE_HI), REG(JOB_DCE_BASE_LO),
+    REG(JOB_DCE_BASE_HI), REG(JOB_OUT_SCALE),
+    GEO(0), GEO(1), GEO(2), GEO(3), GEO(4), GEO(5), GEO(6), GEO(7), GEO(8),
+    GEO(9), GEO(10), GEO(11), GEO(12), GEO(13), GEO(14), GEO(15),
+    FIELD(JOB_CTRL, TAG, LIP_JOB_CTRL), FIELD(JOB_CTRL, CHANNEL, LIP_JOB_CTRL),
+    FIELD(JOB_CTRL, MODE, LIP_JOB_CTRL), FIELD(JOB_CTRL, REPLICA, LIP_JOB_CTRL),
+    FIELD(JOB_CTRL, HOLD, LIP_JOB_CTRL), FIELD(JOB_CTRL, FORMAT, LIP_JOB_CTRL),
+    FIELD(JOB_CTRL, LOOKS_RG, LIP_JOB_CTRL),
+    FIELD(JOB_CTRL, LOOKS_AZ, LIP_JOB_CTRL),
+    FIELD(JOB_SIZE, LOG2_NR, LIP_JOB_SIZE),
+    FIELD(JOB_SIZE, LOG2_NP, LIP_JOB_SIZE),
+    {"JOB_CHIRP_LEN.N_C", LIP_REG_JOB_CHIRP_LEN, LIP_JOB_CHIRP_LEN_MASK},
+    {"JOB_APERTURE.L_SA", LIP_REG_JOB_APERTURE, LIP_JOB_APERTURE_MASK},
+    {"JOB_AZ_START.AZ_START", LIP_REG_JOB_AZ_START, LIP_JOB_AZ_START_MASK},
+    {"JOB_BASE_HI.ADDRESS", LIP_REG_JOB_WORK_BASE_HI, LIP_JOB_BASE_HI_MASK},
+};
+
+/* A name is REGISTER or REGISTER.FIELD, and gives address, lsb and width */
+int tb_reg_lookup(const char *name, int *address, int *lsb, int *width)
+{
+    size_t i;
+
+    for (i = 0; i < sizeof map / sizeof map[0]; i++) {
+        unsigned mask = map[i].mask;
+        int low = 0, count = 0;
+
+        if (strcmp(map[i].name, name))
+            continue;
+        while (!(mask & 1u) && low < 32) {
+            mask >>= 1;
+            low++;
+        }
+        while (mask & 1u) {
+            mask >>= 1;
+            count++;
+        }
+        *address = (int)map[i].address;
+        *lsb = low;
+        *width = count;
+        return 0;
+    }
+    fprintf(stderr, "tb_reg_lookup: %s is not in the register header\n", name);
+    return -1;
+}

@@ -1,0 +1,14 @@
+/* C side of the top-level testbench */
+#ifndef TB_TOP_H
+#define TB_TOP_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "lip_model.h"
+
+void tb_mem_read_bytes(uint64_t address, void *data, size_t bytes);
+void tb_mem_write_bytes(uint64_t address, const void *data, size_t bytes);
+const struct lip_memory *tb_mem_port(void);
+
+#endif

@@ -1,0 +1,320 @@
+// Top-level testbench of Lippe-IFP
+
+module tb_top;
+  import tb_pkg::*;
+
+  // Clock and resets
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic mem_rst_n = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // Register port
+  logic               psel;
+  logic               penable;
+  logic               pwrite;
+  logic [ 15:0]       paddr;
+  logic [ 31:0]       pwdata;
+  logic [  3:0]       pstrb;
+  logic [  2:0]       pprot;
+  logic [ 31:0]       prdata;
+  logic               pready;
+  logic               pslverr;
+
+  // Memory port
+  logic [  3:0]       awid;
+  logic [ 39:0]       awaddr;
+  logic [  7:0]       awlen;
+  logic [  2:0]       awsize;
+  logic [  1:0]       awburst;
+  logic               awlock;
+  logic [  3:0]       awcache;
+  logic [  2:0]       awprot;
+  logic [  3:0]       awqos;
+  logic               awvalid;
+  logic               awready;
+  logic [255:0]       wdata;
+  logic [ 31:0]       wstrb;
+  logic               wlast;
+  logic               wvalid;
+  logic               wready;
+  logic [  3:0]       bid;
+  logic [  1:0]       bresp;
+  logic               bvalid;
+  logic               bready;
+  logic [  3:0]       arid;
+  logic [ 39:0]       araddr;
+  logic [  7:0]       arlen;
+  logic [  2:0]       arsize;
+  logic [  1:0]       arburst;
+  logic               arlock;
+  logic [  3:0]       arcache;
+  logic [  2:0]       arprot;
+  logic [  3:0]       arqos;
+  logic               arvalid;
+  logic               arready;
+  logic [  3:0]       rid;
+  logic [255:0]       rdata;
+  logic [  1:0]       rresp;
+  logic               rlast;
+  logic               rvalid;
+  logic               rready;
+
+  // Digitizers and interrupt
+  logic [  1:0]       tvalid;
+  logic [  1:0]       tready;
+  logic [  1:0][31:0] tdata;
+  logic [  1:0]       tlast;
+  logic               irq;
+
+  lip_top #(
+      .BUILD(0)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_paddr(paddr),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pprot(pprot),
+      .s_apb_prdata(prdata),
+      .s_apb_pready(pready),
+      .s_apb_pslverr(pslverr),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awlock(awlock),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot(awprot),
+      .m_axi_awqos(awqos),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arlock(arlock),
+      .m_axi_arcache(arcache),
+      .m_axi_arprot(arprot),
+      .m_axi_arqos(arqos),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .s0_axis_tvalid(tvalid[0]),
+      .s0_axis_tready(tready[0]),
+      .s0_axis_tdata(tdata[0]),
+      .s0_axis_tlast(tlast[0]),
+      .s1_axis_tvalid(tvalid[1]),
+      .s1_axis_tready(tready[1]),
+      .s1_axis_tdata(tdata[1]),
+      .s1_axis_tlast(tlast[1]),
+      .irq(irq)
+  );
+
+  tb_apb apb (
+      .clk(clk),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_axi_mem mem (
+      .clk(clk),
+      .rst_n(mem_rst_n),
+      .block_rst_n(rst_n),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .awlock(awlock),
+      .awcache(awcache),
+      .awprot(awprot),
+      .awqos(awqos),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wlast(wlast),
+      .wvalid(wvalid),
+      .wready(wready),
+      .bid(bid),
+      .bresp(bresp),
+      .bvalid(bvalid),
+      .bready(bready),
+      .arid(arid),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arsize(arsize),
+      .arburst(arburst),
+      .arlock(arlock),
+      .arcache(arcache),
+      .arprot(arprot),
+      .arqos(arqos),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .rvalid(rvalid),
+      .rready(rready)
+  );
+
+  tb_digitizer digitizer0 (
+      .clk(clk),
+      .tvalid(tvalid[0]),
+      .tdata(tdata[0]),
+      .tlast(tlast[0]),
+      .tready(tready[0])
+  );
+
+  tb_digitizer digitizer1 (
+      .clk(clk),
+      .tvalid(tvalid[1]),
+      .tdata(tdata[1]),
+      .tlast(tlast[1]),
+      .tready(tready[1])
+  );
+
+  // Test control
+  string test_name = "regs";
+  int seed = 1;
+  longint cycle;
+  longint watchdog_limit = 2_000_000;
+  real wall_start;
+  int reset_violations;
+
+  always @(posedge clk) cycle++;
+
+  // Memory map of the tests
+  localparam longint RING0 = 40'h10_0000_0000;
+  localparam longint STATUS0 = 40'h10_8000_0000;
+  localparam longint RING1 = 40'h11_0000_0000;
+  localparam longint STATUS1 = 40'h11_8000_0000;
+  localparam longint TABLES = 40'h20_0000_0000;
+  localparam longint WORK = 40'h30_0000_0000;
+  localparam longint OUTPUT = 40'h40_0000_0000;
+
+  // Firmware and tests live in a class, because Verilator inlines module
+  // tasks into every caller and the tests would become one huge coroutine.
+  class tb_bench;
+    int passed;
+    int failed;
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        $display("FAIL [%0d] %s", cycle, what);
+      end
+    endfunction
+
+    function void check_equal(logic [63:0] seen, logic [63:0] expected, string what);
+      check(seen === expected, $sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
+    endfunction
+
+    `include "tb_firmware.svh"
+    `include "tb_ingest_sb.svh"
+    `include "test_regs.svh"
+    `include "test_ingest.svh"
+    `include "test_chain.svh"
+    `include "test_queue.svh"
+    `include "test_reset.svh"
+  endclass
+
+  tb_bench bench;
+
+  task automatic finish();
+    real seconds;
+    seconds = tb_wall_seconds() - wall_start;
+    bench.check(mem.violations == 0, $sformatf("%0d memory protocol violations", mem.violations));
+    bench.check(reset_violations == 0, $sformatf("%0d outputs active in reset", reset_violations));
+    $display("%s: %0d cycles in %.1f s, %.0f cycles/s, %0d AR, %0d AW, %0d reads in flight at most",
+             test_name, cycle, seconds, seconds > 0 ? cycle / seconds : 0.0, mem.ar_count,
+             mem.aw_count, mem.reads_in_flight_max);
+    $display("%s: %0d passed, %0d failed", test_name, bench.passed, bench.failed);
+    if (bench.failed != 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  endtask
+
+  // A hang fails the test
+  always @(posedge clk) begin
+    if (cycle == watchdog_limit) begin
+      bench.check(0, $sformatf("watchdog expired after %0d cycles", cycle));
+      finish();
+    end
+  end
+
+  // No port is ready or valid once reset has been sampled
+  logic rst_seen;
+  always @(posedge clk) begin
+    rst_seen <= !rst_n;
+    if (!rst_n && rst_seen &&
+        (pready || tready != 0 || awvalid || wvalid || arvalid || bready || rready)) begin
+      reset_violations++;
+      if (reset_violations <= 5)
+        $display(
+            "FAIL [%0d] port active in reset: pready %b tready %b valid %b%b%b ready %b%b",
+            cycle,
+            pready,
+            tready,
+            awvalid,
+            wvalid,
+            arvalid,
+            bready,
+            rready
+        );
+    end
+  end
+
+  initial begin
+    bench = new();
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($urandom(seed));
+    wall_start = tb_wall_seconds();
+    $display("%s: seed %0d", test_name, seed);
+
+    case (test_name)
+      "regs": bench.test_regs();
+      "ingest": bench.test_ingest();
+      "chain": bench.test_chain(0, 10, 0);
+      "preload": bench.test_chain(1, 9, 1);
+      "rate": bench.test_rate();
+      "queue": bench.test_queue();
+      "reset": bench.test_reset();
+      default: bench.check(0, $sformatf("unknown test %s", test_name));
+    endcase
+    finish();
+  end
+
+endmodule
