@@ -147,7 +147,9 @@ pulse it holds is before RP. A pulse with count c is written only if
 (c - RP) mod 2^32 < 2^``LOG2_SLOTS`` or (c - RP) mod 2^32 >= 2^31. Otherwise it
 would overwrite a pulse that a job still needs, so it is dropped,
 ``OVERFLOWS`` counts one and ``IRQ_STATUS.OVERFLOWn`` is set. Its slot keeps
-its old samples and status word, so a job that reads the slot flags it.
+its old samples and status word, so a job that reads the slot flags it. A
+dropped pulse still moves E past its count, so the next pulse is not seen as
+a gap.
 
 RP is the smallest P0 among the channel's jobs whose raw pass has not
 completed. When there is none, RP is the floor. Submission rejects a P0 behind
