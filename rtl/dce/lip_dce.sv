@@ -86,6 +86,9 @@ module lip_dce
   tap_t [RAM_RD_LAT-1:0] delay_tap;
   logic line_valid;
   tap_t line_tap;
+  logic line_we;
+  cell_t line_waddr;
+  logic [31:0] line_wdata;
   logic [31:0] line_rdata;
 
   // Products and block sums
@@ -228,9 +231,12 @@ module lip_dce
     in_tap.data <= raw.data;
   end
 
-  // Line RAM. Cell r is read as its sample enters and rewritten RAM_RD_LAT
-  // cycles later, when the old value has left the RAM, because a read and a
-  // write of one address in the same cycle return an undefined word.
+  // Line RAM. Cell r is read as its sample enters and rewritten
+  // RAM_RD_LAT + 1 cycles later, when the old value has left the RAM, because
+  // a read and a write of one address in the same cycle return an undefined
+  // word. The write port takes its own register stage, because at 16,384 cells
+  // the RAM tiles load a shared write-data net enough to make the products
+  // miss the clock.
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       delay_valid <= '0;
@@ -246,14 +252,27 @@ module lip_dce
   assign line_valid = delay_valid[RAM_RD_LAT-1];
   assign line_tap   = delay_tap[RAM_RD_LAT-1];
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      line_we <= 1'b0;
+    end else begin
+      line_we <= line_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_waddr <= line_tap.pos.cell_index;
+    line_wdata <= line_tap.data;
+  end
+
   lip_ram_1r1w #(
       .WIDTH(32),
       .DEPTH(1 << LOG2_N)
   ) u_line (
       .clk  (clk),
-      .we   (line_valid),
-      .waddr(line_tap.pos.cell_index),
-      .wdata(line_tap.data),
+      .we   (line_we),
+      .waddr(line_waddr),
+      .wdata(line_wdata),
       .re   (in_valid),
       .raddr(in_tap.pos.cell_index),
       .rdata(line_rdata)
