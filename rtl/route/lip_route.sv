@@ -76,7 +76,7 @@ module lip_route
   assign fork_active = (pass_q == PASS_B) || (pass_q == PASS_D);
   assign fork_valid0 = ct_rd.valid && !fork_done[0];
   assign fork_valid1 = ct_rd.valid && !fork_done[1];
-  assign fork_ready = (fft0_in.ready || fork_done[0]) && (fft1_in.ready || fork_done[1]);
+  assign fork_ready  = (fft0_in.ready || fork_done[0]) && (fft1_in.ready || fork_done[1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || pass.ctl.start) begin
@@ -91,8 +91,10 @@ module lip_route
     end
   end
 
-  // Lockstep join of the two FFT outputs
+  // Lockstep join of the two FFT outputs. join_ready stays outside the mux
+  // block below because that block reads it ahead of the pass branches.
   assign join_valid = fft0_out.valid && fft1_out.valid;
+  assign join_ready = (pass_q == PASS_B) ? ct_wr.ready : out_in.ready;
 
   always_comb begin
     // Idle defaults
@@ -131,7 +133,6 @@ module lip_route
     out_in.last = 1'b0;
     out_in.eop = 1'b0;
     out_in.tag = '0;
-    join_ready = 1'b0;
 
     unique case (pass_q)
       // Reference: table to phgen, chirp through FFT0 into the store
@@ -217,18 +218,16 @@ module lip_route
         fft1_out.ready = join_ready && fft0_out.valid;
         if (pass_q == PASS_B) begin
           ct_wr.valid = join_valid;
-          ct_wr.data = {fft1_out.data[0], fft0_out.data[0]};
-          ct_wr.last = fft0_out.last;
-          ct_wr.eop = fft0_out.eop;
-          ct_wr.tag = fft0_out.tag;
-          join_ready = ct_wr.ready;
+          ct_wr.data  = {fft1_out.data[0], fft0_out.data[0]};
+          ct_wr.last  = fft0_out.last;
+          ct_wr.eop   = fft0_out.eop;
+          ct_wr.tag   = fft0_out.tag;
         end else begin
           out_in.valid = join_valid;
-          out_in.data = {fft1_out.data[0], fft0_out.data[0]};
-          out_in.last = fft0_out.last;
-          out_in.eop = fft0_out.eop;
-          out_in.tag = fft0_out.tag;
-          join_ready = out_in.ready;
+          out_in.data  = {fft1_out.data[0], fft0_out.data[0]};
+          out_in.last  = fft0_out.last;
+          out_in.eop   = fft0_out.eop;
+          out_in.tag   = fft0_out.tag;
         end
       end
 

@@ -7,6 +7,10 @@ module lip_route_chk
     input logic rst_n,
     input pass_t pass_q,
     input logic join_valid,
+    input logic sink_valid,
+    input logic sink_ready,
+    input logic fft0_pop,
+    input logic fft1_pop,
     input logic fft0_last,
     input logic fft1_last,
     input tag_t fft0_tag,
@@ -23,6 +27,11 @@ module lip_route_chk
   join_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
     azimuth_pass && join_valid |-> (fft0_last == fft1_last) && (fft0_tag == fft1_tag));
+
+  // The joined beat leaves both FFTs in the cycle the sink takes it
+  join_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    azimuth_pass |-> ((sink_valid && sink_ready) == fft0_pop) && (fft0_pop == fft1_pop));
 
   // A beat is never taken twice by the same FFT
   fork_once :
@@ -41,6 +50,10 @@ bind lip_route lip_route_chk u_route_chk (
     .rst_n(rst_n),
     .pass_q(pass_q),
     .join_valid(join_valid),
+    .sink_valid(pass_q == PASS_B ? ct_wr.valid : out_in.valid),
+    .sink_ready(pass_q == PASS_B ? ct_wr.ready : out_in.ready),
+    .fft0_pop(fft0_out.valid && fft0_out.ready),
+    .fft1_pop(fft1_out.valid && fft1_out.ready),
     .fft0_last(fft0_out.last),
     .fft1_last(fft1_out.last),
     .fft0_tag(fft0_out.tag),
