@@ -157,6 +157,11 @@ module lip_top
 
   assign irq = irq_int;
 
+  // Only the RD build exists so far, so a CS elaboration stops here
+  if (BUILD != BUILD_RD) begin : g_build_check
+    $error("lip_top: BUILD %0d is not available, only the RD build (0) is", BUILD);
+  end
+
   // Units not present in this build report idle
   assign pass_bus.busy[UNIT_RCMC] = 1'b0;
   assign evt.shift_sat = 1'b0;
