@@ -1,0 +1,238 @@
+Physical design
+===============
+
+Lippe-IFP is built in the ASAP7 PDK with RVT standard cells and one clock
+(``clk``) at 333 MHz, a period of 3.0 ns. Every RAM of more than 4,096 bits
+is tiled from the PDK's fakeram7 (one port) and fakeregfile (one read and one
+write port) macros by ``lip_ram_sp`` and ``lip_ram_1r1w`` when ``LIP_ASAP7`` is
+defined. Smaller arrays stay flip-flops. The whole block is far too large for
+one layout run on our machines, so we use two flows:
+
+* ``make synth`` synthesizes and times the whole block at full size.
+* ``make pnr`` takes one unit at a time through the OpenROAD flow to a routed
+  layout, from one ``config.mk`` and one ``constraint.sdc``.
+
+Both flows leave their outputs under ``build/`` and nothing they write is
+kept in the repository.
+
+Whole-block synthesis
+---------------------
+
+``make synth`` reads ``rtl/rd.f`` through Yosys with ``read_slang``,
+elaborates ``lip_top`` with ``BUILD = 0`` and ``LOG2_N = 14``, and maps it to
+the slow-corner libraries (SS, 0.63 V, 100 °C). Checker and bind files are
+left out, and the macros are black boxes taken from their Liberty views.
+ABC maps with a 3.0 ns target and then buffers and sizes the logic. Without
+that step a register that feeds hundreds of loads through one small cell
+dominates the report, and the worst path tells us nothing about the RTL.
+
+OpenSTA then times the flat netlist at the slow corner against
+``syn/pnr/constraint.sdc``, with ideal clocks and no wire load. Paths from
+``rst_n`` are excluded in this check only, because the reset has no buffer
+tree until placement. The layout flow times them in full. The target prints
+the cell count, the macro count, the worst setup slack and the two ends of
+the worst path, and it fails if any of them is missing.
+
+``make synth SYNTH_LOG2_N=10`` gives the reduced variant. The outputs go to
+``build/synth/log2n<N>/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``lip_top.v``
+     - flat gate-level netlist
+   * - ``stat.txt``
+     - cell usage and area from Yosys
+   * - ``timing.txt``
+     - the five worst setup paths and the total negative slack
+   * - ``summary.txt``
+     - the lines printed by the target
+
+Unit layout
+-----------
+
+``make pnr PNR_UNIT=<unit>`` runs the stock OpenROAD flow (platform
+``asap7``) from synthesis to the final report for one unit. Each unit has a
+thin wrapper in ``syn/pnr/wrap/lip_<unit>_pnr.sv`` that turns its interface
+ports into flat ports, one per interface signal, named
+``<interface>_<signal>``. The wrapper holds no logic. The flow runs with
+``NUM_CORES = 2`` unless ``PNR_CORES`` says otherwise, and only one layout run
+may be active on a machine at a time. The work area is
+``build/pnr/<unit>/``, and the flow's console output is in ``flow.log``
+there.
+
+Datapath units are laid out at a reduced line length, because their RAMs
+grow with ``LOG2_N`` while their logic hardly changes. The control units
+run at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``LOG2_N``
+     - Core utilization
+   * - ``csr``
+     - 14
+     - 20 %
+   * - ``seq``
+     - 14
+     - 45 %
+   * - ``axi``
+     - (none)
+     - 35 %
+   * - ``route``
+     - (none)
+     - 30 %
+   * - ``ingest``, ``ct``, ``fft``, ``spmul``, ``phgen``, ``out``
+     - 10
+     - 45 %
+
+Units with a wide boundary are limited by their pins, not by their cells.
+``lip_csr`` has about 2,900 ports for about 11,000 cells, and at 35 %
+utilization the die edge has no room for them, which is why it runs at 20 %.
+
+Each corner check uses its own libraries. Setup is repaired at the slow
+corner (``CORNER = WC``), and both setup and hold are checked at the slow and
+the fast corner (``CORNERS = WC BC``, FF at 0.77 V and 25 °C). The macro
+Liberty files have one corner only and are read for both.
+
+After the flow, the target reloads the final database with its extracted
+parasitics (``syn/pnr/report.tcl``) and reports the worst and total negative
+slack for setup and hold at each corner and the number of signal nets that
+have two or more pins but no wire. ``syn/pnr/check.sh`` then reads that
+report together with the flow's metrics and prints every value it read. The
+run passes only if all of the following hold:
+
+* The detailed router reports no DRC violation.
+* No signal net is left unrouted.
+* The worst setup and hold slack is at least zero at WC and at BC.
+* The total negative slack is zero at WC and at BC.
+
+Constraints
+-----------
+
+``syn/pnr/constraint.sdc`` is shared by every unit and by the whole-block
+check. Times are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - clock period
+     - 3000
+     - ``clk``
+   * - setup uncertainty
+     - 50
+     - ``clk``
+   * - input delay, maximum
+     - 900
+     - every input except ``clk``
+   * - input delay, minimum
+     - 40
+     - every input except ``clk``
+   * - output delay, maximum
+     - 900
+     - every output
+   * - output delay, minimum
+     - 0
+     - every output
+   * - driving cell
+     - ``BUFx2_ASAP7_75t_R``
+     - every input except ``clk``
+   * - output load
+     - 2 fF
+     - every output
+
+A unit port faces a neighbouring unit, so each side of the boundary gets 30 %
+of the period. The remaining 40 % covers the few paths that run straight
+through a unit, such as the APB read path from ``paddr`` to ``prdata`` in
+``lip_csr`` and the ready paths of ``lip_route``. ``rst_n`` is an ordinary
+input here. It comes from a reset synchronizer in the SoC, and the flow
+builds its buffer tree during placement.
+
+There is no timing exception in the layout runs. The only one anywhere is
+the ``rst_n`` false path of the whole-block check described above.
+
+Gate-level reset check
+----------------------
+
+``make gls-csr`` simulates the synthesized ``lip_csr`` netlist in Icarus with
+the PDK's Verilog cell models, whose flip-flops start at X. The testbench
+holds ``rst_n`` low for four cycles with every input at zero, then checks
+that every control output (``apb_pready``, ``apb_pslverr``, the command
+pulses to ``lip_seq``, the ingest enables, ``quiesce`` and ``irq``) is known
+in the first three cycles after reset and after one APB read. The read of
+the ID register must return ``LIP_ID``. The netlist comes from the synthesis
+step of ``make pnr PNR_UNIT=csr``, and the target runs that step alone if the
+netlist is missing.
+
+Results
+-------
+
+Whole-block synthesis was run on the RD build at both sizes. Run times are
+wall-clock times on a shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LOG2_N``
+     - Generic gates
+     - Mapped cells
+     - Macros
+     - Worst setup slack
+     - Total negative slack
+     - Yosys time
+   * - 14
+     - 1,116,269
+     - not reached
+     - 829
+     - not reached
+     - not reached
+     - over 80 min, mapping unfinished
+   * - 10
+     - 911,839
+     - 1,004,535
+     - 129
+     - −488 ps
+     - −188 ns
+     - 70 min
+
+The full-size run does not finish within the 40 minutes we allow it. Its
+generic pass alone took about an hour before ABC mapping began, so
+``SYNTH_LOG2_N=10`` is the variant to use for a timing check. At that size
+the worst path starts at ``u_phgen.chirp_len`` and ends at the first
+partial-product register of ``u_phgen.u_mul_start_phase``, about 0.5 ns over
+the period. The total negative slack shows that many more endpoints fail, so
+the pipelining of the wide multipliers needs a second look before layout.
+
+The ``lip_csr`` layout was run at full size, at 20 % utilization and with two
+threads. It has not yet produced a routed result, because the detailed
+router needs close to an hour per pass on this pin-dense block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - ports
+     - 2,893
+   * - cells after synthesis
+     - 11,405 (1,500 µm²)
+   * - cells after clock tree and hold repair
+     - 16,606 (1,892 µm², die 8,211 µm²)
+   * - worst setup slack after global route, worse of WC and BC
+     - +87 ps (no negative slack)
+   * - worst hold slack after global route, worse of WC and BC
+     - +11 ps (no negative slack)
+   * - detailed-route violations after the first pass
+     - 4,800, mostly end-of-line keep-out on M2
+   * - wall time to the end of global route
+     - about 35 min
+
+Until the router finishes with zero violations and ``make pnr`` prints
+``passed``, no unit has a signed-off layout. No other unit has been laid out.
+``make gls-csr`` passes on the synthesized ``lip_csr`` netlist with 53 checks.

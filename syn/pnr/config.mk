@@ -1,0 +1,55 @@
+# OpenROAD flow configuration, one unit per run (PNR_UNIT)
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_UNIT ?= csr
+
+export PLATFORM = asap7
+export DESIGN_NAME = lip_$(PNR_UNIT)_pnr
+export DESIGN_NICKNAME = lip_$(PNR_UNIT)
+
+# Sources
+# The guard on $(1) is needed because the flow expands every variable once.
+pnr_flist = $(if $(1),$(foreach entry,$(shell sed -e 's/^-f /-f:/' $(PNR_ROOT)/$(1)),$(if $(filter -f:%,$(entry)),$(call pnr_flist,$(patsubst -f:%,%,$(entry))),$(entry))))
+PNR_SOURCES := rtl/lip_pkg.sv $(call pnr_flist,rtl/tables/files.f) \
+	$(patsubst $(PNR_ROOT)/%,%,$(sort $(wildcard $(PNR_ROOT)/rtl/if/*.sv))) \
+	$(call pnr_flist,rtl/common/files.f) $(call pnr_flist,rtl/$(PNR_UNIT)/files.f) \
+	syn/pnr/wrap/lip_$(PNR_UNIT)_pnr.sv
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(filter-out %_chk.sv %_bind.sv,$(PNR_SOURCES)))
+export VERILOG_DEFINES = -D LIP_ASAP7
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
+
+# Reduced sizes for the datapath units
+PNR_LOG2_N_csr = 14
+PNR_LOG2_N_seq = 14
+PNR_LOG2_N_axi = 14
+PNR_LOG2_N_route = 14
+PNR_LOG2_N ?= $(or $(PNR_LOG2_N_$(PNR_UNIT)),10)
+ifneq ($(filter-out axi route,$(PNR_UNIT)),)
+export VERILOG_TOP_PARAMS = LOG2_N $(PNR_LOG2_N)
+endif
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# RAM macros, black boxes in synthesis
+PNR_MACROS := $(notdir $(basename $(wildcard $(PNR_ROOT)/rtl/common/macro_models/fake*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners, setup at WC and both checks at WC and BC
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+PNR_UTIL_csr = 20
+PNR_UTIL_axi = 35
+PNR_UTIL_route = 30
+export CORE_UTILIZATION ?= $(or $(PNR_UTIL_$(PNR_UNIT)),45)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60

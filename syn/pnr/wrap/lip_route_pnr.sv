@@ -1,0 +1,214 @@
+// lip_route with flat ports for the layout flow
+module lip_route_pnr
+  import lip_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Pass control
+    input pass_ctl_t pass_ctl,
+
+    // From lip_ct
+    input logic ct_rd_valid,
+    output logic ct_rd_ready,
+    input cplx_t [1:0] ct_rd_data,
+    input logic ct_rd_last,
+    input logic ct_rd_eop,
+    input tag_t ct_rd_tag,
+
+    // To lip_ct
+    output logic ct_wr_valid,
+    input logic ct_wr_ready,
+    output cplx_t [1:0] ct_wr_data,
+    output logic ct_wr_last,
+    output logic ct_wr_eop,
+    output tag_t ct_wr_tag,
+
+    // FFT0
+    output logic fft0_in_valid,
+    input logic fft0_in_ready,
+    output cplx_t [0:0] fft0_in_data,
+    output logic fft0_in_last,
+    output logic fft0_in_eop,
+    output tag_t fft0_in_tag,
+
+    // FFT0 result
+    input logic fft0_out_valid,
+    output logic fft0_out_ready,
+    input cplx_t [0:0] fft0_out_data,
+    input logic fft0_out_last,
+    input logic fft0_out_eop,
+    input tag_t fft0_out_tag,
+
+    // FFT1
+    output logic fft1_in_valid,
+    input logic fft1_in_ready,
+    output cplx_t [0:0] fft1_in_data,
+    output logic fft1_in_last,
+    output logic fft1_in_eop,
+    output tag_t fft1_in_tag,
+
+    // FFT1 result
+    input logic fft1_out_valid,
+    output logic fft1_out_ready,
+    input cplx_t [0:0] fft1_out_data,
+    input logic fft1_out_last,
+    input logic fft1_out_eop,
+    input tag_t fft1_out_tag,
+
+    // lip_spmul
+    output logic spmul_in_valid,
+    input logic spmul_in_ready,
+    output cplx_t [1:0] spmul_in_data,
+    output logic spmul_in_last,
+    output logic spmul_in_eop,
+    output tag_t spmul_in_tag,
+
+    // lip_spmul result
+    input logic spmul_out_valid,
+    output logic spmul_out_ready,
+    input cplx_t [1:0] spmul_out_data,
+    input logic spmul_out_last,
+    input logic spmul_out_eop,
+    input tag_t spmul_out_tag,
+
+    // lip_phgen table
+    output logic phgen_table_valid,
+    input logic phgen_table_ready,
+    output cplx_t [0:0] phgen_table_data,
+    output logic phgen_table_last,
+    output logic phgen_table_eop,
+    output tag_t phgen_table_tag,
+
+    // lip_phgen chirp
+    input logic phgen_chirp_valid,
+    output logic phgen_chirp_ready,
+    input cplx_t [0:0] phgen_chirp_data,
+    input logic phgen_chirp_last,
+    input logic phgen_chirp_eop,
+    input tag_t phgen_chirp_tag,
+
+    // lip_out
+    output logic out_in_valid,
+    input logic out_in_ready,
+    output cplx_t [1:0] out_in_data,
+    output logic out_in_last,
+    output logic out_in_eop,
+    output tag_t out_in_tag,
+
+    output fft_cfg_t fft0_cfg,
+    output fft_cfg_t fft1_cfg
+);
+
+  lip_pass_if pass ();
+  lip_stream_if #(.LANES(2)) ct_rd ();
+  lip_stream_if #(.LANES(2)) ct_wr ();
+  lip_stream_if #(.LANES(1)) fft0_in ();
+  lip_stream_if #(.LANES(1)) fft0_out ();
+  lip_stream_if #(.LANES(1)) fft1_in ();
+  lip_stream_if #(.LANES(1)) fft1_out ();
+  lip_stream_if #(.LANES(2)) spmul_in ();
+  lip_stream_if #(.LANES(2)) spmul_out ();
+  lip_stream_if #(.LANES(1)) phgen_table ();
+  lip_stream_if #(.LANES(1)) phgen_chirp ();
+  lip_stream_if #(.LANES(2)) out_in ();
+
+  assign pass.ctl = pass_ctl;
+
+  assign ct_rd.valid = ct_rd_valid;
+  assign ct_rd.data = ct_rd_data;
+  assign ct_rd.last = ct_rd_last;
+  assign ct_rd.eop = ct_rd_eop;
+  assign ct_rd.tag = ct_rd_tag;
+  assign ct_rd_ready = ct_rd.ready;
+
+  assign ct_wr_valid = ct_wr.valid;
+  assign ct_wr_data = ct_wr.data;
+  assign ct_wr_last = ct_wr.last;
+  assign ct_wr_eop = ct_wr.eop;
+  assign ct_wr_tag = ct_wr.tag;
+  assign ct_wr.ready = ct_wr_ready;
+
+  assign fft0_in_valid = fft0_in.valid;
+  assign fft0_in_data = fft0_in.data;
+  assign fft0_in_last = fft0_in.last;
+  assign fft0_in_eop = fft0_in.eop;
+  assign fft0_in_tag = fft0_in.tag;
+  assign fft0_in.ready = fft0_in_ready;
+
+  assign fft0_out.valid = fft0_out_valid;
+  assign fft0_out.data = fft0_out_data;
+  assign fft0_out.last = fft0_out_last;
+  assign fft0_out.eop = fft0_out_eop;
+  assign fft0_out.tag = fft0_out_tag;
+  assign fft0_out_ready = fft0_out.ready;
+
+  assign fft1_in_valid = fft1_in.valid;
+  assign fft1_in_data = fft1_in.data;
+  assign fft1_in_last = fft1_in.last;
+  assign fft1_in_eop = fft1_in.eop;
+  assign fft1_in_tag = fft1_in.tag;
+  assign fft1_in.ready = fft1_in_ready;
+
+  assign fft1_out.valid = fft1_out_valid;
+  assign fft1_out.data = fft1_out_data;
+  assign fft1_out.last = fft1_out_last;
+  assign fft1_out.eop = fft1_out_eop;
+  assign fft1_out.tag = fft1_out_tag;
+  assign fft1_out_ready = fft1_out.ready;
+
+  assign spmul_in_valid = spmul_in.valid;
+  assign spmul_in_data = spmul_in.data;
+  assign spmul_in_last = spmul_in.last;
+  assign spmul_in_eop = spmul_in.eop;
+  assign spmul_in_tag = spmul_in.tag;
+  assign spmul_in.ready = spmul_in_ready;
+
+  assign spmul_out.valid = spmul_out_valid;
+  assign spmul_out.data = spmul_out_data;
+  assign spmul_out.last = spmul_out_last;
+  assign spmul_out.eop = spmul_out_eop;
+  assign spmul_out.tag = spmul_out_tag;
+  assign spmul_out_ready = spmul_out.ready;
+
+  assign phgen_table_valid = phgen_table.valid;
+  assign phgen_table_data = phgen_table.data;
+  assign phgen_table_last = phgen_table.last;
+  assign phgen_table_eop = phgen_table.eop;
+  assign phgen_table_tag = phgen_table.tag;
+  assign phgen_table.ready = phgen_table_ready;
+
+  assign phgen_chirp.valid = phgen_chirp_valid;
+  assign phgen_chirp.data = phgen_chirp_data;
+  assign phgen_chirp.last = phgen_chirp_last;
+  assign phgen_chirp.eop = phgen_chirp_eop;
+  assign phgen_chirp.tag = phgen_chirp_tag;
+  assign phgen_chirp_ready = phgen_chirp.ready;
+
+  assign out_in_valid = out_in.valid;
+  assign out_in_data = out_in.data;
+  assign out_in_last = out_in.last;
+  assign out_in_eop = out_in.eop;
+  assign out_in_tag = out_in.tag;
+  assign out_in.ready = out_in_ready;
+
+  lip_route u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass(pass),
+      .ct_rd(ct_rd),
+      .ct_wr(ct_wr),
+      .fft0_in(fft0_in),
+      .fft0_out(fft0_out),
+      .fft1_in(fft1_in),
+      .fft1_out(fft1_out),
+      .spmul_in(spmul_in),
+      .spmul_out(spmul_out),
+      .phgen_table(phgen_table),
+      .phgen_chirp(phgen_chirp),
+      .out_in(out_in),
+      .fft0_cfg(fft0_cfg),
+      .fft1_cfg(fft1_cfg)
+  );
+
+endmodule
