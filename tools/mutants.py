@@ -147,16 +147,27 @@ def run_one(row, jobs):
     return ident, "killed" if test_run.returncode != 0 else "SURVIVED"
 
 
+def equivalents():
+    listing = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+    lines = open(listing).read().splitlines()[1:] if os.path.exists(listing) else []
+    return {line.split("\t")[0]: line.split("\t")[1] for line in lines if line.strip()}
+
+
 def run(units, parallel):
     rows = [row for row in read_table() if row[1] in units]
     if not rows:
         sys.exit("no mutant rows for " + " ".join(units))
     with ThreadPoolExecutor(parallel) as pool:
         results = list(pool.map(lambda row: run_one(row, 2), rows))
+    # Survivors shown equivalent (by eqy, or waived with a reason) do not fail the run
+    known = equivalents()
     survivors = 0
     for ident, verdict in results:
+        if verdict == "SURVIVED" and ident in known:
+            verdict = f"survived, {known[ident]}"
+        else:
+            survivors += verdict != "killed"
         print(f"{ident}: {verdict}")
-        survivors += verdict != "killed"
     print(f"mutants: {len(results) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
 

@@ -576,6 +576,10 @@ module tb_seq;
     @(negedge clk);
     check("held after raw pass", job.held, 1);
     check("held pass is A", job.active_pass, PASS_A);
+
+    // The raw pass is complete, so the job no longer holds RP1 at its P0
+    check("RP1 at the floor while held", job.release_pt[1], 6000 + 512 - 64);
+    check("ingest RP1 at the floor while held", ingest.release_pt[1], 6000 + 512 - 64);
     starts0 = starts;
     wait_cycles(200);
     check("no start while held", starts, starts0);
