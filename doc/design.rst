@@ -36,6 +36,11 @@ Units
      - spectrum store and the complex multiplies
    * - ``lip_out``
      - output formatting and writes
+   * - ``lip_dce``
+     - lag-one azimuth correlation of the raw data during pass A
+   * - ``lip_rcmc``
+     - 8-tap interpolation along range for migration correction; built and
+       tested as a unit, not yet placed in the pass C chain
 
 Pass control
 ------------
