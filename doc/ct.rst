@@ -109,10 +109,10 @@ Write-combining buffer
 
 Pass A receives one range line per pulse and keeps cells 0 to N_r - N_c - 1.
 The buffer holds four lines, one per pulse of a group, each in its own
-``lip_ram_1r1w`` of 2^(LOG2_N-1) words of two cells (128 bits). A sample pair
-is written as one word when its odd cell arrives, so each line RAM sees at
-most one write every other cycle. Block (cp, pq) is read out as two beats:
-beat 0 from lines 0 and 1 and beat 1 from lines 2 and 3, both at word cp.
+one-port ``lip_ram_sp`` of 2^(LOG2_N-1) words of two cells (128 bits). A
+sample pair is written as one word when its odd cell arrives. Block (cp, pq)
+is read out as two beats: beat 0 from lines 0 and 1 and beat 1 from lines 2
+and 3, both at word cp.
 
 The buffer behaves as a FIFO per cell pair. A block can be drained as soon as
 pulse 4pq + 3 has written cell pair cp, so the drain runs alongside the
@@ -122,6 +122,21 @@ N_r = 2,048 and N_c = 128 the drain of group pq has about 2,000 cycles of
 lead before the first pulse of group pq + 1 catches up with it, and only a W
 channel that is slower than that for a whole group stalls the input. The
 drain stalls on a full W FIFO and never overwrites a block.
+
+One port per line is enough because neither side uses it often. A line is
+written at most every other cycle, since a word needs an even and an odd
+cell, and read at most every other cycle, since the drain alternates between
+lines 0 and 1 and lines 2 and 3. When a drain read and a write meet on one
+line, the read takes the port and the write waits in a holding register. It
+is written in the next cycle, when its line cannot be read and no other write
+can arrive, so one register serves all four lines and the input never waits
+for it. The rates are therefore those of a two-port buffer, cycle for cycle.
+The checker asserts that a held write never meets a read of its line or a
+second write.
+
+At full size the buffer is four lines of 8,192 words. The one-port layout
+tiles them into 64 ``fakeram7_2048x39`` macros, where two-port RAMs took 512
+``fakeregfile_128x64`` macros of about the same total area.
 
 Stop
 ----
@@ -134,6 +149,42 @@ every W beat it owes for accepted AWs and waits for their B responses. The
 unit then drops ``busy``. A stop in the cycle of ``start`` cancels the pass
 before anything is issued, and a stop in the cycle after it is presented
 again one cycle later, when the parts are running.
+
+Timing
+------
+
+``make synth-ctrcmc`` synthesizes ``lip_ct`` alone with the ASAP7 macros
+(``LIP_ASAP7``) at ``CTRCMC_SYN_LOG2_N = 10`` and times it with OpenSTA at
+3.0 ns against the slow corner (RVT, SS). The timing run reads the SDC of the
+unit layout flow, so every port carries 900 ps of external delay and the clock
+50 ps of uncertainty. Only data pins are timed, because the reset net is
+buffered in layout. The target fails on negative slack, and a run of
+``lip_ct`` takes about a minute.
+
+.. list-table:: Synthesis of ``lip_ct``
+   :header-rows: 1
+
+   * - Item
+     - ``LOG2_N = 10``
+     - ``LOG2_N = 14``
+   * - standard cells
+     - 37,781 (7,221 flops)
+     - 38,788 (7,321 flops)
+   * - macros
+     - 32 ``fakeram7_128x64``, 8 ``fakeregfile_128x64``
+     - 64 ``fakeram7_2048x39``, 8 ``fakeregfile_128x64``
+   * - worst setup slack
+     - +1,082 ps
+     - +514 ps
+   * - worst path
+     - ``stop`` through the drain read enable to a WCB row register
+     - the same, with more macro loads
+
+Note that ABC does not count macro pins as loads, so a net that ends on many
+macros is left unbuffered in this netlist and looks slower than it will be
+after layout. We keep such fanout small in the RTL. With two-port line RAMs,
+for example, one write address bit drove 512 register-file macros at full
+size and failed by more than 4 ns.
 
 Parameters
 ----------

@@ -50,6 +50,8 @@ module lip_ct_chk
     input logic wcb_read_low,
     input logic wcb_read_high,
     input logic [LOG2_N-2:0] wcb_read_addr,
+    input logic wcb_hold,
+    input logic [1:0] wcb_hold_line,
     input logic pipe_push,
     input logic out_in_ready,
     input logic w_push,
@@ -147,6 +149,13 @@ module lip_ct_chk
   a_wcb_drain_high :
   assert property (@(posedge clk) disable iff (!rst_n)
     wcb_read_high |-> wcb_full[2][wcb_read_addr] && wcb_full[3][wcb_read_addr]);
+
+  // A held write retires alone, on a line that is not being read
+  a_wcb_hold_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wcb_hold |-> !(wcb_hold_line[1] ? wcb_read_high : wcb_read_low));
+  a_wcb_hold_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) wcb_hold |-> wcb_write == '0);
 
   // Every block written once per pass, never before its read, never read while written
   if (TRACK) begin : g_track
@@ -277,6 +286,8 @@ bind lip_ct lip_ct_chk #(
     .wcb_read_low   (u_wr.u_wcb.read_low),
     .wcb_read_high  (u_wr.u_wcb.read_high),
     .wcb_read_addr  (u_wr.u_wcb.drain_pair[LOG2_N-2:0]),
+    .wcb_hold       (u_wr.u_wcb.hold_valid),
+    .wcb_hold_line  (u_wr.u_wcb.hold_line),
     .pipe_push      (u_emit.pipe_push),
     .out_in_ready   (u_emit.out_in_ready),
     .w_push         (u_wr.push),

@@ -1,8 +1,8 @@
-// Pass A write-combining buffer. Four range lines are kept in four RAMs, one
-// per pulse of a group, as cell pairs of 128 bits. A block (cp, pq) is drained
-// as soon as the fourth pulse of its group has written cell pair cp, and a
-// cell pair of a line is refilled by the next group only after its block has
-// been read out, so a slow W channel stalls the input and never overwrites.
+// Pass A write-combining buffer. Four range lines are kept in four one-port
+// RAMs, one per pulse of a group, as cell pairs of 128 bits. A block (cp, pq)
+// is drained once the fourth pulse of its group has written cell pair cp, and
+// a slow W channel stalls the input instead of overwriting. A write that meets
+// a drain read on its RAM port waits one cycle in a holding register.
 module lip_ct_wcb
   import lip_pkg::*;
 #(
@@ -162,17 +162,56 @@ module lip_ct_wcb
     end
   end
 
+  // Port sharing. A line is read at most every other cycle, and writes are at
+  // least two cycles apart, so a held write always retires in the next cycle
+  // while its line is idle and never meets a second write.
+  logic [LINES-1:0] read_enable;
+  logic hold_valid;
+  logic [1:0] hold_line;
+  logic [LOG2_N-2:0] hold_addr;
+  logic [WORD_W-1:0] hold_data;
+  logic [LOG2_N-2:0] write_addr;
+  logic [WORD_W-1:0] write_data;
+
+  always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      read_enable[i] = (i < 2) ? read_low : read_high;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else begin
+      hold_valid <= (write_enable & read_enable) != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((write_enable & read_enable) != '0) begin
+      hold_line <= line;
+      hold_addr <= pair[LOG2_N-2:0];
+      hold_data <= {in_data, pair_low};
+    end
+  end
+
+  assign write_addr = hold_valid ? hold_addr : pair[LOG2_N-2:0];
+  assign write_data = hold_valid ? hold_data : {in_data, pair_low};
+
   for (genvar i = 0; i < LINES; i++) begin : g_line
-    lip_ram_1r1w #(
+    logic write;
+
+    assign write = (hold_valid && hold_line == 2'(i)) || (write_enable[i] && !read_enable[i]);
+
+    lip_ram_sp #(
         .WIDTH(WORD_W),
         .DEPTH(WORDS)
     ) u_line (
         .clk  (clk),
-        .we   (write_enable[i]),
-        .waddr(pair[LOG2_N-2:0]),
-        .wdata({in_data, pair_low}),
-        .re   ((i < 2) ? read_low : read_high),
-        .raddr(drain_pair[LOG2_N-2:0]),
+        .en   (read_enable[i] || write),
+        .we   (!read_enable[i]),
+        .addr (read_enable[i] ? drain_pair[LOG2_N-2:0] : write_addr),
+        .wdata(write_data),
         .rdata(read_data[i])
     );
   end

@@ -12,7 +12,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top ct_formal lip_pkg.sv lip_stream_if.sv lip_rd_if.sv lip_wr_if.sv lip_pass_if.sv lip_raw_if.sv lip_evt_if.sv lip_ram_pkg.sv lip_ram_1r1w.sv lip_fifo.sv lip_i2f.sv lip_ct_rd.sv lip_ct_emit.sv lip_ct_wcb.sv lip_ct_wr.sv lip_ct.sv ct_formal.sv
+read_slang -D SYNTHESIS --top ct_formal lip_pkg.sv lip_stream_if.sv lip_rd_if.sv lip_wr_if.sv lip_pass_if.sv lip_raw_if.sv lip_evt_if.sv lip_ram_pkg.sv lip_ram_sp.sv lip_ram_1r1w.sv lip_fifo.sv lip_i2f.sv lip_ct_rd.sv lip_ct_emit.sv lip_ct_wcb.sv lip_ct_wr.sv lip_ct.sv ct_formal.sv
 prep -top ct_formal
 memory_map
 zinit -all
@@ -30,6 +30,7 @@ stat
 ../../../rtl/if/lip_raw_if.sv
 ../../../rtl/if/lip_evt_if.sv
 ../../../rtl/common/lip_ram_pkg.sv
+../../../rtl/common/lip_ram_sp.sv
 ../../../rtl/common/lip_ram_1r1w.sv
 ../../../rtl/common/lip_fifo.sv
 ../../../rtl/common/lip_i2f.sv

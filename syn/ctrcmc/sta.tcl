@@ -1,0 +1,20 @@
+# Setup timing of one synthesized unit at the slow corner, with the layout SDC
+set out $::env(SYN_DIR)
+set top $::env(SYN_TOP)
+
+foreach lib [concat $::env(SYN_LIBS) [glob {*}$::env(SYN_MACRO_LIBS)]] {
+  read_liberty $lib
+}
+read_verilog $out/${top}.v
+link_design $top
+
+source $::env(ROOT)/syn/pnr/constraint.sdc
+
+# The reset net is buffered in layout only, so its unbuffered load is not timed here
+set_false_path -from [get_ports rst_n]
+
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+report_checks -path_delay max -from [all_inputs] -group_path_count 3 -endpoint_path_count 1 -digits 1
+report_checks -path_delay max -to [all_outputs] -group_path_count 3 -endpoint_path_count 1 -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
