@@ -27,7 +27,20 @@ lint:
 elab:
 	bash syn/elab.sh rd
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# Tests listed in the README's known issues run but do not fail the suite
+KNOWN_FAILING :=
+
+test: $(UNIT_TESTS) $(filter-out $(KNOWN_FAILING),$(TOP_TESTS)) known-failing
+
+.PHONY: known-failing
+known-failing: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
+	@for name in $(KNOWN_FAILING); do \
+	  if $(MAKE) --no-print-directory $$name; then \
+	    echo "$$name: listed as a known issue but passes"; \
+	  else \
+	    echo "$$name: fails, listed as a known issue"; \
+	  fi; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)
