@@ -20,6 +20,14 @@ static struct lip_sparse_memory *sparse;
 static struct lip_memory model_memory;
 
 static uint32_t *scene[2];
+
+static struct {
+    int valid;
+    int point_valid;
+    double sqnr;
+    struct lip_point_measure seen;
+    struct lip_point_measure expected;
+} figures;
 static unsigned scene_cells[2];
 static unsigned scene_pulses[2];
 
@@ -44,13 +52,47 @@ static void default_geometry(void)
     memset(&geometry, 0, sizeof geometry);
     geometry.wavelength = 0.031;
     geometry.velocity = 7500.0;
-    geometry.prf = 2000.0;
+    geometry.prf = 1500.0;
     geometry.sample_rate = 100e6;
     geometry.chirp_rate = 1.25e14;
     geometry.pulse_length = 0.64e-6;
     geometry.range_first = 600e3;
     geometry.doppler_centroid = 0.0;
-    geometry.beamwidth = 0.0002;
+
+    /* 16 m antenna, so a Doppler band of 2V/L = 937.5 Hz */
+    geometry.beamwidth = geometry.wavelength / 16.0;
+}
+
+/* Doppler band of a target as a fraction of the PRF */
+static double doppler_fraction(void)
+{
+    return 2.0 * geometry.velocity * geometry.beamwidth /
+           (geometry.wavelength * geometry.prf);
+}
+
+/* Pulses in the beam at the far edge of the swath, rounded up to 8 */
+static unsigned aperture_pulses(unsigned cells)
+{
+    double far = geometry.range_first +
+                 cells * lip_geometry_cell_spacing(&geometry);
+    double pulses = geometry.beamwidth * far / geometry.velocity * geometry.prf;
+
+    return ((unsigned)ceil(pulses) + 1 + 7) / 8 * 8;
+}
+
+/*
+ * Taylor window over the targets' Doppler band and zero elsewhere. Entry
+ * pulses / 2 is the centroid, so the band is centred there.
+ */
+static void azimuth_window_words(unsigned pulses, uint32_t *words)
+{
+    unsigned band = (unsigned)floor(doppler_fraction() * pulses + 0.5);
+    unsigned first = pulses / 2 - band / 2;
+    unsigned i;
+
+    for (i = 0; i < pulses; i++)
+        words[i] = 0;
+    lip_window_taylor(band, -35.0, 5, &words[first]);
 }
 
 /*
@@ -90,8 +132,8 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
     job.log2_nr = log2_nr;
     job.log2_np = log2_np;
     job.chirp_length = lip_geometry_chirp_samples(&geometry);
-    job.aperture = 32;
-    job.azimuth_start = 16;
+    job.aperture = aperture_pulses(1u << log2_nr);
+    job.azimuth_start = job.aperture / 2;
     job.p0 = (uint32_t)p0;
     job.work_base = (uint64_t)work_base;
     job.out_base = (uint64_t)out_base;
@@ -145,7 +187,7 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
     azimuth_window = malloc(pulses * sizeof *azimuth_window);
     lip_window_taylor(chirp, -35.0, 5, window);
     lip_scene_replica(&geometry, chirp, window, replica);
-    lip_window_taylor(pulses, -35.0, 5, azimuth_window);
+    azimuth_window_words(pulses, azimuth_window);
     for (i = 0; i < 2 * chirp; i++)
         write_both(job.rtable_base + 4 * i, replica[i]);
     for (i = 0; i < pulses; i++)
@@ -239,42 +281,88 @@ int tb_chain_measure(int point)
     size_t count = (size_t)cells * samples;
     double *image;
     const double *reference;
-    struct lip_point_measure seen, expected;
     unsigned cell_guess, sample_guess;
     int result = 0;
 
+    memset(&figures, 0, sizeof figures);
     if (!model_ready)
         return -1;
     image = malloc(2 * count * sizeof *image);
     lip_model_read_image(&model, tb_mem_port(), image);
     reference = lip_model_image_f64(&model);
-    printf("SQNR against float64: %.2f dB\n",
-           lip_sqnr(image, reference, count));
+    figures.sqnr = lip_sqnr(image, reference, count);
+    figures.valid = 1;
+    printf("SQNR against float64: %.2f dB\n", figures.sqnr);
     if (point) {
         cell_guess = lip_job_range_cells(&job) / 4;
         sample_guess = lip_job_pulses(&job) / 2 - job.azimuth_start;
         if (lip_measure_point(image, cells, samples, cell_guess, sample_guess,
-                              16, &seen) ||
+                              16, &figures.seen) ||
             lip_measure_point(reference, cells, samples, cell_guess,
-                              sample_guess, 16, &expected)) {
+                              sample_guess, 16, &figures.expected)) {
             printf("point measure failed near cell %u sample %u\n",
                    cell_guess, sample_guess);
             result = -1;
         } else {
+            const struct lip_point_measure *seen = &figures.seen;
+            const struct lip_point_measure *expected = &figures.expected;
+
+            figures.point_valid = 1;
             printf("peak range %.4f (float64 %.4f), azimuth %.4f (float64 "
                    "%.4f)\n",
-                   seen.range.position, expected.range.position,
-                   seen.azimuth.position, expected.azimuth.position);
+                   seen->range.position, expected->range.position,
+                   seen->azimuth.position, expected->azimuth.position);
             printf("PSLR range %.3f dB (float64 %.3f), azimuth %.3f dB "
                    "(float64 %.3f)\n",
-                   seen.range.pslr_db, expected.range.pslr_db,
-                   seen.azimuth.pslr_db, expected.azimuth.pslr_db);
+                   seen->range.pslr_db, expected->range.pslr_db,
+                   seen->azimuth.pslr_db, expected->azimuth.pslr_db);
             printf("ISLR range %.3f dB (float64 %.3f), azimuth %.3f dB "
                    "(float64 %.3f)\n",
-                   seen.range.islr_db, expected.range.islr_db,
-                   seen.azimuth.islr_db, expected.azimuth.islr_db);
+                   seen->range.islr_db, expected->range.islr_db,
+                   seen->azimuth.islr_db, expected->azimuth.islr_db);
         }
     }
     free(image);
     return result;
+}
+
+/*
+ * One figure of the last measure by name, such as "azimuth_pslr" for the
+ * design or "azimuth_pslr_f64" for the float64 path. NaN when it was not
+ * measured.
+ */
+double tb_chain_figure(const char *name)
+{
+    const struct lip_point_measure *point = &figures.seen;
+    const struct lip_cut_measure *cut;
+    size_t length = strlen(name);
+
+    if (!figures.valid)
+        return NAN;
+    if (!strcmp(name, "sqnr"))
+        return figures.sqnr;
+    if (!figures.point_valid)
+        return NAN;
+    if (length > 4 && !strcmp(name + length - 4, "_f64")) {
+        point = &figures.expected;
+        length -= 4;
+    }
+    if (!strncmp(name, "range_", 6)) {
+        cut = &point->range;
+        name += 6;
+        length -= 6;
+    } else if (!strncmp(name, "azimuth_", 8)) {
+        cut = &point->azimuth;
+        name += 8;
+        length -= 8;
+    } else {
+        return NAN;
+    }
+    if (length == 8 && !strncmp(name, "position", 8))
+        return cut->position;
+    if (length == 4 && !strncmp(name, "pslr", 4))
+        return cut->pslr_db;
+    if (length == 4 && !strncmp(name, "islr", 4))
+        return cut->islr_db;
+    return NAN;
 }

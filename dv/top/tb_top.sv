@@ -309,6 +309,8 @@ module tb_top;
       "ingest": bench.test_ingest();
       "chain": bench.test_chain(0, 10, 0);
       "preload": bench.test_chain(1, 9, 1);
+      "point2k": bench.test_chain(0, 11, 1);
+      "random2k": bench.test_chain(1, 11, 1);
       "rate": bench.test_rate();
       "queue": bench.test_queue();
       "reset": bench.test_reset();

@@ -1,5 +1,13 @@
 // RD chain against the reference model
 
+// Acceptance limits
+localparam real SqnrMinDb = 110.0;
+localparam real PeakToleranceCells = 0.02;
+localparam real SidelobeToleranceDb = 0.05;
+localparam real PslrMaxDb = -16.0;
+localparam real IslrMaxDb = -13.0;
+localparam real CyclesPerPixelMax = 2.8;
+
 string pass_names[11] = '{"none", "R", "A", "W", "B", "C", "D", "T", "S1", "S2", "S3"};
 int rd_program[6] = '{1, 2, 3, 4, 5, 6};
 
@@ -26,6 +34,49 @@ function tb_job chain_job(int channel, int log2_size, logic [31:0] p0);
   return job;
 endfunction
 
+// NaN and infinity both fail this
+function automatic bit finite(real value);
+  return value == value && value - value == 0.0;
+endfunction
+
+function automatic real magnitude(real value);
+  return value < 0.0 ? -value : value;
+endfunction
+
+// Figures of the last measure against the acceptance limits
+task check_figures(bit point);
+  string axes[2] = '{"range", "azimuth"};
+  real sqnr;
+  real seen;
+  real expected;
+
+  sqnr = tb_chain_figure("sqnr");
+  check(finite(sqnr) && sqnr >= SqnrMinDb, $sformatf(
+        "SQNR %.2f dB against float64, limit %.0f dB", sqnr, SqnrMinDb));
+  if (!point) return;
+
+  foreach (axes[i]) begin
+    seen = tb_chain_figure({axes[i], "_position"});
+    expected = tb_chain_figure({axes[i], "_position_f64"});
+    check(finite(seen) && finite(expected) && magnitude(seen - expected) <= PeakToleranceCells,
+          $sformatf("%s peak at %.4f, float64 at %.4f", axes[i], seen, expected));
+
+    seen = tb_chain_figure({axes[i], "_pslr"});
+    expected = tb_chain_figure({axes[i], "_pslr_f64"});
+    check(finite(seen) && finite(expected) && magnitude(seen - expected) <= SidelobeToleranceDb,
+          $sformatf("%s PSLR %.3f dB, float64 %.3f dB", axes[i], seen, expected));
+    check(finite(seen) && seen <= PslrMaxDb, $sformatf(
+          "%s PSLR %.3f dB, limit %.0f dB", axes[i], seen, PslrMaxDb));
+
+    seen = tb_chain_figure({axes[i], "_islr"});
+    expected = tb_chain_figure({axes[i], "_islr_f64"});
+    check(finite(seen) && finite(expected) && magnitude(seen - expected) <= SidelobeToleranceDb,
+          $sformatf("%s ISLR %.3f dB, float64 %.3f dB", axes[i], seen, expected));
+    check(finite(seen) && seen <= IslrMaxDb, $sformatf(
+          "%s ISLR %.3f dB, limit %.0f dB", axes[i], seen, IslrMaxDb));
+  end
+endtask
+
 // Segment into the ring, from the ports or preloaded behind a header-only stream
 task chain_ingest(int log2_size, logic [31:0] p0, bit preload);
   bit ok;
@@ -37,10 +88,11 @@ task chain_ingest(int log2_size, logic [31:0] p0, bit preload);
   channel_enable(0, 1);
   digitizer0.send(make_pulse(0, p0 - 2, 4));
 
-  // Zero-sample packets finish the counts, then the ring is overwritten with the scene
+  // Zero-sample packets finish the counts, then the ring is overwritten with the scene.
+  // Ingest pads each empty packet to N_r zeros, so the wait grows with the line length.
   if (preload) begin
     for (int row = 0; row < pulses; row++) digitizer0.send(make_pulse(0, p0 + row, 0));
-    wait_ingest(0, p0 + pulses - 1, 40 * pulses + 100_000, ok);
+    wait_ingest(0, p0 + pulses - 1, longint'(pulses) * (4 * pulses + 64) + 100_000, ok);
     tb_chain_preload();
     return;
   end
@@ -153,6 +205,7 @@ task test_chain(int kind, int log2_size, bit preload);
   check_equal(record.status, 0, "record status");
   check_equal(record.slot_bad, tb_chain_slot_bad(), "DONE_SLOT_BAD against the model");
   check(tb_chain_measure(kind == 0) == 0, "image measures");
+  check_figures(kind == 0);
 endtask
 
 // Cycles per pixel from the first pass start to the completion interrupt
@@ -165,6 +218,7 @@ task test_rate();
   int log2_size;
   longint start;
   longint cycles;
+  real cycles_per_pixel;
 
   log2_size = 9;
   void'($value$plusargs("size=%d", log2_size));
@@ -203,8 +257,16 @@ task test_rate();
   start = cycle - 2;
   while (!irq && cycle < watchdog_limit) @(posedge clk);
   cycles = cycle - start;
+  cycles_per_pixel = real'(cycles) / real'(longint'(1) << (2 * log2_size));
   $display("%s: %0d x %0d RD job in %0d cycles, %.3f cycles per pixel", test_name, 1 << log2_size,
-           1 << log2_size, cycles, real'(cycles) / real'(longint'(1) << (2 * log2_size)));
+           1 << log2_size, cycles, cycles_per_pixel);
+  check(irq && cycles_per_pixel <= CyclesPerPixelMax, $sformatf(
+        "%.3f cycles per pixel on %0d x %0d, limit %.1f",
+        cycles_per_pixel,
+        1 << log2_size,
+        1 << log2_size,
+        CyclesPerPixelMax
+        ));
   reg_read("IRQ_STATUS", status);
   check_equal(get("IRQ_STATUS.JOB_DONE", status), 1, "JOB_DONE raised");
   pop_record(record);

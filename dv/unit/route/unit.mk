@@ -1,0 +1,13 @@
+# lip_route unit test
+ROUTE_BUILD := $(BUILD_DIR)/unit-route
+ROUTE_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_pass_if.sv \
+	$(shell cat rtl/route/files.f) dv/unit/route/tb_route.sv
+
+.PHONY: test-route
+test-route:
+	mkdir -p $(ROUTE_BUILD)
+	$(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 --top-module tb_route -Mdir $(ROUTE_BUILD) -o tb_route \
+		$(ROUTE_SOURCES) >$(ROUTE_BUILD)/build.log 2>&1 || { tail -40 $(ROUTE_BUILD)/build.log; exit 1; }
+	$(ROUTE_BUILD)/tb_route $(SIM_ARGS)
+
+UNIT_TESTS += test-route
