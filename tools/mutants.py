@@ -22,7 +22,7 @@ SHARES = {
 
 # Test that each unit's rows run against
 TESTS = {unit: f"test-{unit}" for unit in SHARES}
-TESTS["route"] = "test-top-preload"
+TESTS["route"] = "test-route"
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
