@@ -68,43 +68,47 @@ module lip_phgen
   logic pop;
   beat_t out_beat;
 
+  // Pass control. Busy answers start and stop at once, as the sequencer
+  // expects, and the rest of the unit runs from local copies of them so that
+  // their fan-out stays off the sequencer register.
+  logic start_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= ST_IDLE;
-      busy <= 1'b0;
+      start_q <= 1'b0;
       flush <= 1'b0;
-      pass_type <= PASS_NONE;
-      setup_step <= '0;
+      busy <= 1'b0;
     end else begin
-      flush <= pass.ctl.stop;
-      if (pass.ctl.stop) begin
-        state <= ST_IDLE;
-        busy  <= 1'b0;
-      end else if (pass.ctl.start) begin
-        pass_type  <= pass.ctl.pass;
-        setup_step <= '0;
-        if (pass.ctl.pass inside {PASS_R, PASS_C}) begin
-          state <= ST_SETUP;
-          busy  <= 1'b1;
-        end else begin
-          state <= ST_IDLE;
-          busy  <= 1'b0;
-        end
-      end else begin
-        if (state == ST_SETUP) begin
-          setup_step <= setup_step + 1'b1;
-          if (setup_step == 3'(MUL_LAT + 1)) state <= ST_RUN;
-        end
-        if (pop && out_beat.eop) begin
-          state <= ST_IDLE;
-          busy  <= 1'b0;
-        end
-      end
+      start_q <= pass.ctl.start;
+      flush   <= pass.ctl.stop;
+      if (pass.ctl.stop) busy <= 1'b0;
+      else if (pass.ctl.start) busy <= pass.ctl.pass inside {PASS_R, PASS_C};
+      else if (pop && out_beat.eop) busy <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pass.ctl.start) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      pass_type <= PASS_NONE;
+      setup_step <= '0;
+    end else if (pass.ctl.stop || flush) begin
+      state <= ST_IDLE;
+    end else if (start_q) begin
+      pass_type <= pass.ctl.pass;
+      setup_step <= '0;
+      state <= (pass.ctl.pass inside {PASS_R, PASS_C}) ? ST_SETUP : ST_IDLE;
+    end else begin
+      if (state == ST_SETUP) begin
+        setup_step <= setup_step + 1'b1;
+        if (setup_step == 3'(MUL_LAT + 2)) state <= ST_RUN;
+      end
+      if (pop && out_beat.eop) state <= ST_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_q) begin
       replica <= pass.ctl.prm.replica;
       line_len <= count_t'(1) << pass.ctl.prm.log2_nr;
       chirp_len <= count_t'(pass.ctl.prm.chirp_len);
@@ -139,6 +143,7 @@ module lip_phgen
   logic [63:0] chirp_phase;
   logic [63:0] chirp_step;
   logic [24:0] chirp_square;
+  logic [24:0] chirp_span;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [88:0] start_phase_full;
   logic [88:0] start_step_full;
@@ -149,7 +154,11 @@ module lip_phgen
   logic line_end;
 
   assign chirp_a = {geo[1], geo[0]};
-  assign chirp_square = 25'((32'(chirp_len) * 32'(chirp_len)) >> 2);
+  // Registered so that the square and the multiplier tiles are not in one stage
+  always_ff @(posedge clk) begin
+    chirp_square <= 25'((32'(chirp_len) * 32'(chirp_len)) >> 2);
+    chirp_span   <= 25'(chirp_len - 1'b1);
+  end
 
   lip_phgen_mul #(
       .A_W(64),
@@ -167,7 +176,7 @@ module lip_phgen
   ) u_mul_start_step (
       .clk (clk),
       .a   (chirp_a),
-      .b   (25'(chirp_len - 1'b1)),
+      .b   (chirp_span),
       .prod(start_step_full)
   );
 
@@ -294,6 +303,8 @@ module lip_phgen
     end
   end
 
+  // The bins of a group take turns, so their registers rotate and entry 0 is
+  // always the bin of the next beat, which keeps a mux off the 64-bit adds.
   always_ff @(posedge clk) begin
     if (load_group) begin
       for (int bin = 0; bin < BINS; bin++) begin
@@ -302,7 +313,14 @@ module lip_phgen
         bin_win_idx[bin] <= bank_win_idx[group[0]][bin];
       end
     end else if (fire_c) begin
-      bin_phase[bin_sel] <= bin_phase[bin_sel] + {bin_slope[bin_sel][62:0], 1'b0};
+      for (int bin = 0; bin < BINS - 1; bin++) begin
+        bin_phase[bin]   <= bin_phase[bin+1];
+        bin_slope[bin]   <= bin_slope[bin+1];
+        bin_win_idx[bin] <= bin_win_idx[bin+1];
+      end
+      bin_phase[BINS-1]   <= bin_phase[0] + {bin_slope[0][62:0], 1'b0};
+      bin_slope[BINS-1]   <= bin_slope[0];
+      bin_win_idx[BINS-1] <= bin_win_idx[0];
     end
   end
 
@@ -331,12 +349,12 @@ module lip_phgen
           tag: '0
       };
     end else begin
-      lane_phase_q[0] <= bin_phase[bin_sel][63:32];
-      lane_phase_q[1] <= 32'((bin_phase[bin_sel] + bin_slope[bin_sel]) >> 32);
+      lane_phase_q[0] <= bin_phase[0][63:32];
+      lane_phase_q[1] <= 32'((bin_phase[0] + bin_slope[0]) >> 32);
       ctl_q <= '{
           sample : '0,
           pad: 1'b0,
-          win_idx: bin_win_idx[bin_sel],
+          win_idx: bin_win_idx[0],
           last: group_end,
           eop: group_end && group == groups - 1'b1,
           tag: {group[5:0], bin_sel}

@@ -28,9 +28,11 @@ module lip_phgen_geo
   localparam int MUL_LAT = 3;
   localparam int MUL_A_W = 65;
   localparam int MUL_B_W = 64;
+  localparam int MUL_PROD_W = 128;
   localparam int ROOT_STEPS = 65;
   localparam int QUOT_STEPS = 64;
   localparam int REM_W = 68;
+  localparam int REM_HALF_W = REM_W / 2;
   localparam int NU_W = 24;
 
   typedef enum logic [3:0] {
@@ -51,11 +53,13 @@ module lip_phgen_geo
   // Shared multiplier
   logic [MUL_A_W-1:0] mul_a;
   logic [MUL_B_W-1:0] mul_b;
-  logic [MUL_A_W+MUL_B_W-1:0] mul_prod;
+  logic [MUL_PROD_W-1:0] mul_prod;
 
+  // Bit 128 of the product is never used, so the multiplier drops it
   lip_phgen_mul #(
-      .A_W(MUL_A_W),
-      .B_W(MUL_B_W)
+      .A_W   (MUL_A_W),
+      .B_W   (MUL_B_W),
+      .PROD_W(MUL_PROD_W)
   ) u_mul (
       .clk (clk),
       .a   (mul_a),
@@ -92,14 +96,41 @@ module lip_phgen_geo
   /* verilator lint_on UNUSEDSIGNAL */
   logic [REM_W-1:0] divisor;
   logic [63:0] quotient;
-  logic [63:0] one_minus;
   logic [REM_W-1:0] root_shifted;
   logic [REM_W-1:0] root_trial;
   logic [REM_W-1:0] quot_shifted;
+  logic shift_saturates;
 
   assign root_shifted = {remainder[REM_W-3:0], radicand[129:128]};
   assign root_trial   = REM_W'({root, 2'b01});
   assign quot_shifted = {remainder[REM_W-2:0], 1'b0};
+
+  // Trial subtraction shared by the root and the divisions. Both halves of
+  // the upper part are formed ahead of the lower borrow (carry select), which
+  // keeps the carry chain of a recurrence step at 35 bits.
+  logic [REM_W-1:0] minuend;
+  logic [REM_W-1:0] subtrahend;
+  logic [REM_HALF_W:0] diff_low;
+  logic [REM_HALF_W:0] diff_high;
+  logic [REM_HALF_W:0] diff_high_borrow;
+  logic low_borrow;
+  logic [REM_HALF_W:0] diff_upper;
+  logic [REM_W-1:0] trial_diff;
+  logic trial_fits;
+
+  assign minuend = (state == ST_ROOT) ? root_shifted : quot_shifted;
+  assign subtrahend = (state == ST_ROOT) ? root_trial : divisor;
+  assign diff_low = {1'b0, minuend[REM_HALF_W-1:0]} + {1'b1, ~subtrahend[REM_HALF_W-1:0]} +
+      (REM_HALF_W + 1)'(1);
+  assign diff_high = {1'b0, minuend[REM_W-1:REM_HALF_W]} +
+      {1'b1, ~subtrahend[REM_W-1:REM_HALF_W]} + (REM_HALF_W + 1)'(1);
+  assign diff_high_borrow = {1'b0, minuend[REM_W-1:REM_HALF_W]} +
+      {1'b1, ~subtrahend[REM_W-1:REM_HALF_W]};
+
+  assign low_borrow = diff_low[REM_HALF_W];
+  assign diff_upper = low_borrow ? diff_high_borrow : diff_high;
+  assign trial_diff = {diff_upper[REM_HALF_W-1:0], diff_low[REM_HALF_W-1:0]};
+  assign trial_fits = !diff_upper[REM_HALF_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -146,8 +177,8 @@ module lip_phgen_geo
         // D = floor(sqrt((2^64 - X) * 2^64))
         ST_ROOT: begin
           radicand <= radicand << 2;
-          if (root_shifted >= root_trial) begin
-            remainder <= root_shifted - root_trial;
+          if (trial_fits) begin
+            remainder <= trial_diff;
             root <= {root[63:0], 1'b1};
           end else begin
             remainder <= root_shifted;
@@ -168,8 +199,8 @@ module lip_phgen_geo
             quotient <= '0;
             step <= 7'd1;
           end else begin
-            if (quot_shifted >= divisor) begin
-              remainder <= quot_shifted - divisor;
+            if (trial_fits) begin
+              remainder <= trial_diff;
               quotient  <= {quotient[62:0], 1'b1};
             end else begin
               remainder <= quot_shifted;
@@ -186,18 +217,18 @@ module lip_phgen_geo
         // S = floor(E * 2^64 / D), saturated
         ST_SHIFT: begin
           if (step == '0) begin
-            one_minus <= quotient;
             remainder <= REM_W'(quotient);
             divisor <= REM_W'(root);
+            shift_saturates <= {1'b0, quotient} >= root;
             quotient <= '0;
             step <= 7'd1;
-          end else if (step == 7'd1 && REM_W'(one_minus) >= divisor) begin
+          end else if (step == 7'd1 && shift_saturates) begin
             quotient <= '1;
             step <= '0;
             state <= ST_OUTPUT;
           end else begin
-            if (quot_shifted >= divisor) begin
-              remainder <= quot_shifted - divisor;
+            if (trial_fits) begin
+              remainder <= trial_diff;
               quotient  <= {quotient[62:0], 1'b1};
             end else begin
               remainder <= quot_shifted;

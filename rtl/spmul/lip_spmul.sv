@@ -72,26 +72,39 @@ module lip_spmul
   logic fifo_in_ready;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
 
-  // Pass control
+  // Pass control. Busy answers start and stop at once, as the sequencer
+  // expects, and the rest of the unit runs from local copies of them so that
+  // their fan-out stays off the sequencer register.
+  logic start_q;
+  logic done;
+
+  assign done = (store_pass && fire && in.eop) || (mult_pass && pop && out.eop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      flush <= 1'b0;
+      busy <= 1'b0;
+    end else begin
+      start_q <= pass.ctl.start;
+      flush   <= pass.ctl.stop;
+      if (pass.ctl.stop) busy <= 1'b0;
+      else if (pass.ctl.start) busy <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
+      else if (done) busy <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= 1'b0;
-      busy <= 1'b0;
-      flush <= 1'b0;
       pass_type <= PASS_NONE;
-    end else begin
-      flush <= pass.ctl.stop;
-      if (pass.ctl.stop) begin
-        active <= 1'b0;
-        busy   <= 1'b0;
-      end else if (pass.ctl.start) begin
-        pass_type <= pass.ctl.pass;
-        active <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
-        busy <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
-      end else if ((store_pass && fire && in.eop) || (mult_pass && pop && out.eop)) begin
-        active <= 1'b0;
-        busy   <= 1'b0;
-      end
+    end else if (pass.ctl.stop || flush) begin
+      active <= 1'b0;
+    end else if (start_q) begin
+      pass_type <= pass.ctl.pass;
+      active <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
+    end else if (done) begin
+      active <= 1'b0;
     end
   end
 
@@ -117,7 +130,7 @@ module lip_spmul
   assign fire = in.valid && in.ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || pass.ctl.start) begin
+    if (!rst_n || flush || start_q) begin
       index <= '0;
     end else if (fire) begin
       index <= (pass_type == PASS_A && in.last) ? '0 : index + 1'b1;

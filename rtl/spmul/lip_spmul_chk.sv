@@ -53,9 +53,11 @@ module lip_spmul_chk
 
 endmodule
 
+// A stop empties the output FIFO with valid high, so the checks pause while
+// the FIFO is held in reset
 bind lip_spmul lip_spmul_chk u_spmul_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (fifo_rst_n),
     .pass_type    (pass_type),
     .mult_pass    (mult_pass),
     .fire         (fire),

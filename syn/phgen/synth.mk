@@ -1,0 +1,29 @@
+# Synthesis and setup timing of lip_phgen and lip_spmul, each alone, ASAP7 slow corner
+PHGEN_SYN_DIR := $(BUILD_DIR)/syn-phgen
+PHGEN_SYN_LOG2_N ?= 10
+PHGEN_SYN_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PHGEN_SYN_GZ := $(addprefix $(PHGEN_SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+PHGEN_SYN_LIBS := $(addprefix $(PHGEN_SYN_DIR)/lib/,$(notdir $(PHGEN_SYN_GZ:.gz=))) \
+	$(PHGEN_SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+PHGEN_SYN_ENV = ROOT=$(ROOT) SYN_LOG2_N=$(PHGEN_SYN_LOG2_N) SYN_LIBS="$(PHGEN_SYN_LIBS)" \
+	SYN_MACRO_LIBS="$(PHGEN_SYN_LIB_DIR)/fakeram7_*.lib"
+
+.PHONY: synth-phgen
+
+$(PHGEN_SYN_DIR)/lib/%.lib: $(PHGEN_SYN_LIB_DIR)/%.lib.gz
+	@mkdir -p $(@D)
+	gunzip -c $< > $@
+
+# One run per unit, lip_phgen_syn and lip_spmul_syn
+synth-phgen: $(PHGEN_SYN_LIBS)
+	@for unit in phgen spmul; do \
+		dir=$(PHGEN_SYN_DIR)/$$unit; mkdir -p $$dir; \
+		$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_$${unit}_syn SYN_FLISTS=rtl/$$unit/files.f \
+			yosys -q -l $$dir/yosys.log -c syn/phgen/synth.tcl || exit 1; \
+		$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_$${unit}_syn \
+			sta -no_init -exit syn/phgen/sta.tcl > $$dir/timing.txt || exit 1; \
+		echo "lip_$$unit: $$(grep -m1 'worst slack' $$dir/timing.txt) ps," \
+			"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"; \
+	done
