@@ -1,5 +1,5 @@
 # Planted-bug runs: units whose own tests pass join this list
-MUTANT_UNITS ?= common axi csr seq ingest out fft dce rcmc ct route
+MUTANT_UNITS ?= common axi csr seq ingest out fft dce rcmc ct route phgen spmul
 MUTANT_PARALLEL ?= 4
 
 .PHONY: mutants lint-build
