@@ -20,9 +20,9 @@ $(TB_LIB): $(TB_C) $(TB_MODEL_C) $(wildcard dv/top/*.h dv/model/*.h sw/*.h)
 		$(TB_CC) $(TB_CFLAGS) -c $(addprefix $(ROOT)/,$(TB_C) $(TB_MODEL_C))
 	ar rcs $@ $(TB_BUILD)/c/*.o
 
-# Acceptance size is 2,048 x 2,048. One such run takes over 8 minutes here, so
-# make test keeps the smaller sizes and SLOW=1 adds the full-size runs.
-TB_RATE_ARGS := $(if $(SLOW),+size=11,)
+# The acceptance runs (point2k, random2k and rate) are 2,048 x 2,048, about
+# eleven million cycles each, so they run in parallel under make -j.
+TB_RATE_ARGS := +size=11
 
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
@@ -45,9 +45,6 @@ $(eval $(call TB_TEST,preload,14))
 $(eval $(call TB_TEST,rate,15,$(TB_RATE_ARGS)))
 $(eval $(call TB_TEST,point2k,18))
 $(eval $(call TB_TEST,random2k,19))
-ifeq ($(SLOW),)
-TOP_TESTS := $(filter-out test-top-point2k test-top-random2k,$(TOP_TESTS))
-endif
 $(eval $(call TB_TEST,queue,16))
 $(eval $(call TB_TEST,reset,17))
 

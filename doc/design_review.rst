@@ -1,0 +1,143 @@
+Design review
+=============
+
+The plan was reviewed before design work by reading it against the
+requirements and working concrete cases through it. A second reading of the
+plan found three more cases (R1 to R3). Each row gives the failing case, its
+severity, the fix now in the specification, and the test or run that covers
+it. Test names are make targets. A row whose test is not built yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Reset lands mid-pulse, so a sample is taken as a header and every
+       later pulse looks old and is dropped. A digitizer that restarts its
+       count at 0 does the same.
+     - critical
+     - After reset and on enable a channel discards through the next
+       ``tlast``. A count far behind is a reported resynchronization and only
+       a repeated or slightly older count is a duplicate.
+     - ``test-ingest``, ``test-top-ingest``, ``test-top-reset``
+   * - DR2
+     - A block reset with reads, a partial W burst and B responses
+       outstanding lets stale beats complete the next job's transfers.
+     - major
+     - ``rst_n`` is asserted with the interconnect's reset. A block-only
+       reset is preceded by QUIESCE, which sends owed W beats, collects R and
+       B, and reports idle.
+     - ``test-axi``, ``test-top-reset``
+   * - DR3
+     - Two jobs of one channel on the same segment with a job of the other
+       channel between them. The first raw pass releases the ring past the
+       second job's P0, and after ABORT the release point never moves.
+     - major
+     - The release point is the smallest pending P0, else a floor that
+       moves with completed raw passes and with firmware writes. SUBMIT
+       rejects a released P0.
+     - ``test-seq``, ``test-top-queue``
+   * - DR4
+     - A write error, an overflow drop or a resynchronization leaves a slot
+       with an old pulse that a later job reads as clean data.
+     - major
+     - Every slot has a status record (count and flags) written after its
+       samples complete. The raw pass counts every wrong record into job
+       status.
+     - ``test-ingest``, ``test-ct``, ``test-top-ingest`` (overflow and write
+       error flagged on the job that reads the slot)
+   * - DR5
+     - A ring length that is not a power of two aliases counts across the
+       32-bit wrap.
+     - major
+     - The ring length is a power of two and every count comparison is
+       modulo 2^32.
+     - ``test-ingest``, ``test-seq``, ``test-top-ingest``
+   * - DR6
+     - An RCMC shift slope on a 2^-32 grid picks a different interpolation
+       phase than the float64 path for some samples, costing about 25 dB of
+       SQNR.
+     - critical
+     - Shift state carries 64 fraction bits, and the float64 path takes the
+       cell offset and phase index from the fixed-point geometry.
+     - ``test-phgen`` for the geometry, ``test-rcmc`` and ``test-model`` for
+       the interpolation; ``lip_rcmc`` is not yet in the pass C chain
+   * - DR7
+     - Phase second differences on a 2^-32 grid grow an n^2 phase error
+       along a line.
+     - critical
+     - All recurrence state carries 64 fraction bits and is truncated to 32
+       only at the sincos input.
+     - ``test-phgen`` (16,384-cell line), ``test-top-chain``
+   * - DR8
+     - The CS range phase runs over FFT bins in natural order, so one
+       recurrence gives the upper half of the bins positive frequencies and
+       splits every target.
+     - major
+     - The recurrence restarts at bin N_r/2 from seeds for -fs/2.
+     - not built yet (CS build)
+   * - DR9
+     - CS ingest with one strobed beat per two samples uses every AW and W
+       slot at the digitizers' peak rate.
+     - major
+     - CS ingest gathers four pulses and writes each block as one full beat.
+     - not built yet (CS build)
+   * - DR10
+     - A window table loaded before the centroid is known stays centred on
+       the old estimate after UPDATE.
+     - major
+     - Window tables are indexed relative to the centroid by the geometry
+       engine.
+     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number)
+   * - DR11
+     - The FFT output buffer on a one-port memory runs at two thirds of a
+       sample per cycle in bit-reversed order.
+     - major
+     - Every FFT memory takes one read and one write per cycle in every
+       address order.
+     - ``test-fft`` (throughput at 16,384 and 2,048 points)
+   * - DR12
+     - Three 2,048 by 2,048 runs need over 100,000 simulated cycles per
+       second to fit the test time.
+     - major
+     - Memory lives in C behind the SystemVerilog timing model, scenes are
+       preloaded, and simulation speed is reported.
+     - ``test-top-chain``, ``test-top-rate`` (speed printed)
+   * - DR13
+     - A job for a segment still being collected reads slots that ingest
+       has not written yet.
+     - major
+     - A raw pass starts only when ingest has finished every pulse of the
+       segment.
+     - ``test-seq``, ``test-top-queue``
+   * - R1
+     - With a centroid of 1,900 Hz (V = 7,500 m/s, lambda = 0.03 m,
+       R0 = 700 km, PRF = 4,000 Hz, N_p = 8,192, L_sa = 2,240), targets focus
+       1,419 pulses away from their beam centres, so a trim that only knows
+       the overlap keeps 1,419 bad samples and drops as many good ones.
+     - major
+     - The job carries ``AZ_START``, the first valid output sample, which
+       firmware computes from the centroid offset. The output window wraps
+       modulo N_p, and L_sa covers the offset's variation across the swath.
+     - ``test-out`` (trim window), ``test-top-chain``
+   * - R2
+     - CS build: a dropped pulse that shares a four-pulse block with an
+       unreleased pulse overwrites it with a full-beat write, and the status
+       record still reads clean.
+     - major
+     - Write strobes cover only accepted pulses, and a partial block is
+       written at a resynchronization and at a job's last pulse.
+     - not built yet (CS build); rule in the interface specification
+   * - R3
+     - Changing N_r between jobs changes the slot size, so a released slot
+       of the new size overlaps a waiting job's pulses without an overflow.
+     - major
+     - N_r is a per-channel ingest setting that can change only while the
+       channel is disabled and has no queued or active job. A job whose N_r
+       differs is rejected with NR_MISMATCH.
+     - ``test-csr``, ``test-seq``

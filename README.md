@@ -1,0 +1,159 @@
+# Lippe-IFP
+
+Lippe-IFP is a dual-channel SAR image formation processor in SystemVerilog. It
+takes raw echoes from two circular-polarization digitizer channels, keeps them
+in raw rings in system memory, and focuses segments of up to 16,384 range
+samples by 16,384 pulses into binary32 single-look complex images by
+range-Doppler processing. Every job runs as a fixed program of memory passes
+over one AXI4 port, and firmware drives it through APB registers.
+
+```
+  s0_axis ──┐                                    s_apb ── lip_csr ── irq
+  s1_axis ──┴── lip_ingest ──┐                              │
+                             │                           lip_seq
+                             ▼                              │ pass control
+  m_axi ◄──────────────── lip_axi ◄── lip_ct ◄──┐           ▼ (every unit)
+                             ▲          │  ▲     │
+                             │          ▼  │     │
+                             │       lip_route ──┼── lip_fft x2
+                             │          │        ├── lip_spmul
+                             │          │        └── lip_phgen
+                             ├── lip_out ◄┘
+                             └── lip_dce ◄── raw tap of lip_ct
+```
+
+The specification is in `doc/`: `interface.rst` (ports, registers, jobs,
+memory layouts, errors), `arithmetic.rst` (bit-true arithmetic, FFT, phase
+path and interpolation), `design.rst` (units, pass control and streams), one
+note per unit, `physical.rst` and `design_review.rst`. The C register header
+is `sw/lip_regs.h`.
+
+## Features
+
+- Top module `lip_top` with flat ports: APB4 registers, an AXI4 256-bit memory
+  master with 40-bit addresses, two AXI4-Stream digitizer ports and one
+  interrupt. Every ready and valid output is low in reset.
+- Ingest of both channels at one sample per cycle each: framing with resync
+  after reset, gap zero-fill, duplicates, short and long pulses, counts modulo
+  2^32, ring overflow against a per-channel release point, per-slot status
+  records, write error marking, mean and power statistics.
+- Eight-job queue for both channels with validation and reason codes, the RD
+  pass program R, A, W, B, C, D, holds after the raw pass and after every
+  pass (STEP), UPDATE of a queued or active job at pass boundaries, ABORT per
+  channel, and containment of a processing error response to its own job.
+- Radix-2² SDF FFT, 256 to 16,384 points, forward and inverse, natural-order
+  output at one sample per cycle on back-to-back lines, bit-true binary32.
+- Reference chirp from exact integer phase recurrences and a table sincos
+  within 1 ulp, or a loaded replica, times a firmware window. Per-bin geometry
+  engine (Doppler centroid with ambiguity number, 1 - D formed as x/(1 + D))
+  and the range-dependent azimuth matched filter in pass C.
+- Corner turn with a four-line write-combining buffer and at least 128 reads
+  in flight, and in-place passes B and C.
+- SLC output with the azimuth trim window set by `AZ_START`.
+- Doppler centroid correlation per 64-cell range block during pass A.
+- QUIESCE for a block-only reset.
+- A C reference model with a bit-true binary32 path and a float64 path, point
+  and random scene generation, image measures, and a NumPy check of the model.
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is
+
+```
+make lint && make -j4 test JOBS=2 && make elab && make mutants
+```
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the RD build, waivers in `syn/lint_waivers.vlt` with reasons |
+| `make test` | every unit test (`test-<unit>`), the model checks (`test-model`) and the top-level tests (`test-top-<name>`) |
+| `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net |
+| `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
+| `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
+| `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
+| `make formal-ct` | SymbiYosys bounded proof of the corner-turn pass invariant |
+
+Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
+OpenROAD-flow-scripts with ASAP7, gcc, Python 3 with NumPy and mpmath.
+
+## Measured results
+
+Every figure below was printed by the make target named beside it. The
+simulations ran on an 8-core machine shared with other builds, so the
+simulation speeds are low.
+
+| Target | Measure | Result | Requirement |
+| --- | --- | --- | --- |
+| `test-top-point2k` | SQNR of the SLC against the float64 model, 2,048 x 2,048 point targets, -35 dB Taylor windows | 133.53 dB | at least 110 dB |
+| `test-top-random2k` | SQNR, 2,048 x 2,048 random scene | 131.06 dB | at least 110 dB |
+| `test-top-point2k` | peak position, range and azimuth | 512.0318 and 904.0002, equal to float64 | within 0.02 cell |
+| `test-top-point2k` | PSLR, range and azimuth | -30.650 and -32.915 dB, equal to float64 | within 0.05 dB, at most -16 dB |
+| `test-top-point2k` | ISLR, range and azimuth | -23.714 and -27.974 dB, equal to float64 | within 0.05 dB, at most -13 dB |
+| `test-top-rate` | cycles per pixel, whole RD job, 2,048 x 2,048, read latency 100 to 250 | 2.460 | at most 2.8 |
+| `test-top-chain` | 1,024 x 1,024 point target through the stream ports, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 134.22 dB | |
+| `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.97 dB | |
+| `test-fft` | 16,384-point forward FFT against float64 | 137.3 dB | at least 120 dB |
+| `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
+| `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
+| `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
+| `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
+| `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
+| top tests | simulation speed | 22,000 to 37,000 cycles per second | |
+
+Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
+placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
+(the FFT with zero port delay):
+
+| Target | Unit, size | Cells | Worst setup slack |
+| --- | --- | --- | --- |
+| `synth-fft` | `lip_fft`, LOG2_N = 10 | 212,421 | +1,134 ps |
+| `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 298,284 | +375.8 ps |
+| `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
+| `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
+| `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
+| `synth-ctl` | `lip_ingest`, LOG2_N = 10 | 65,708 | +1,031.4 ps |
+| `synth-ctl` | `lip_out`, LOG2_N = 10 | 35,294 | +701.2 ps |
+| `synth-ctl` | `lip_dce`, LOG2_N = 10 and 14 | 23,081 and 19,992 | +920.2 and +934.2 ps |
+| `synth-ctl` | `lip_seq`, LOG2_N = 10 and 14 | 47,415 and 48,375 | +301.1 and +334.5 ps |
+| `synth-ctl` | `lip_csr`, LOG2_N = 10 and 14 | 9,212 and 8,998 | +540.0 and +458.1 ps |
+
+`make gls-csr` runs the synthesized `lip_csr` netlist in Icarus from X: every
+control output is known after reset (53 passed, 0 failed).
+
+Mutants: the table holds 30 rows (deliberate test bugs), drawn over every
+unit. On the last runs 28 were caught by their tests, M15 is proved
+equivalent by eqy (`make eqy-M15`, about 11 minutes, not part of CI) and M17
+is waived as equivalent after reset, with the reason in
+`dv/mutants/eqy/README.rst`.
+
+## Known issues
+
+- The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
+  with an error. The design-review cases DR8, DR9 and R2 belong to it.
+- `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
+  RCMC behind a switch, but the unit is not yet in the pass C chain and
+  `lip_phgen` has no port for the per-line shift. RD images are therefore
+  formed without range cell migration correction.
+- Detected power and multilook output formats are not built. SUBMIT rejects
+  them with BAD_FORMAT.
+- `make pnr` has not completed a layout. The `lip_csr` run met timing after
+  global route (+87 ps setup, +11 ps hold) and was stopped in detailed
+  routing with 3,673 violations left at 50 % of the first pass. No unit has a
+  routed, DRC-clean result yet, and the pin-limited units need more area.
+- `make synth` at full size did not finish within 80 minutes. At
+  LOG2_N = 10 the block had 1,004,535 cells and -488.4 ps worst slack in the
+  phase generator's multiplier, measured before that multiplier was
+  pipelined. The block has not been timed again since, so paths between units
+  are unchecked.
+- `make coverage` and `make formal` are not in CI yet. `make formal-ct` is a
+  bounded proof to depth 40 (about 27 minutes); pass A does not complete
+  within that depth and no unbounded proof converged.
+- The testbench drives a block-only reset after QUIESCE only with reads in
+  flight, and the random top-level runs use fixed seeds only.
+- CI takes well over the ten minutes it aims at, mainly for the 2,048 x 2,048
+  runs (about eight minutes each here) and the mutants.
+- `lip_rcmc` keeps its window buffers in flip-flops (about 52,000 flops), and
+  `lip_fft` keeps its short delay lines and twiddle ROMs in logic, so both
+  are large.
+- The gate-level run of one top-level test on a synthesized netlist has not
+  been done; only the `lip_csr` reset check has.
