@@ -148,8 +148,9 @@ is waived as equivalent after reset, with the reason in
 - `make coverage` and `make formal` are not in CI yet. `make formal-ct` is a
   bounded proof to depth 40 (about 27 minutes); pass A does not complete
   within that depth and no unbounded proof converged.
-- The testbench drives a block-only reset after QUIESCE only with reads in
-  flight, and the random top-level runs use fixed seeds only.
+- After a read error stops one job, the test checks that the other
+  channel's next job ends clean, but does not compare its image with the
+  model.
 - CI takes well over the ten minutes it aims at, mainly for the 2,048 x 2,048
   runs (about eight minutes each here) and the mutants.
 - `lip_rcmc` keeps its window buffers in flip-flops (about 52,000 flops), and
