@@ -124,7 +124,9 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - The job carries ``AZ_START``, the first valid output sample, which
        firmware computes from the centroid offset. The output window wraps
        modulo N_p, and L_sa covers the offset's variation across the swath.
-     - ``test-out`` (trim window), ``test-top-chain``
+     - ``test-out`` (trim window), ``test-phgen`` (bin frequencies around the
+       centroid); a top-level run with a large centroid is not in the suite
+       yet
    * - R2
      - CS build: a dropped pulse that shares a four-pulse block with an
        unreleased pulse overwrites it with a full-beat write, and the status

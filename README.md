@@ -148,6 +148,10 @@ is waived as equivalent after reset, with the reason in
 - `make coverage` and `make formal` are not in CI yet. `make formal-ct` is a
   bounded proof to depth 40 (about 27 minutes); pass A does not complete
   within that depth and no unbounded proof converged.
+- The top-level scenes have a zero Doppler centroid. A centroid near
+  +-PRF/2 with an ambiguity number set is covered only by the unit tests
+  (`test-phgen` for the bin frequencies and window index, `test-out` for the
+  trim window), not by a top-level run yet.
 - After a read error stops one job, the test checks that the other
   channel's next job ends clean, but does not compare its image with the
   model.
