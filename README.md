@@ -152,6 +152,9 @@ is waived as equivalent after reset, with the reason in
   +-PRF/2 with an ambiguity number set is covered only by the unit tests
   (`test-phgen` for the bin frequencies and window index, `test-out` for the
   trim window), not by a top-level run yet.
+- A 16,384-point job after a 1,024-point one is tested on the FFT alone
+  (`test-fft`), not as two top-level jobs, because a 16,384-point job is too
+  long for the simulation time CI allows.
 - After a read error stops one job, the test checks that the other
   channel's next job ends clean, but does not compare its image with the
   model.
