@@ -158,8 +158,9 @@ is waived as equivalent after reset, with the reason in
 - After a read error stops one job, the test checks that the other
   channel's next job ends clean, but does not compare its image with the
   model.
-- CI takes well over the ten minutes it aims at, mainly for the 2,048 x 2,048
-  runs (about eight minutes each here) and the mutants.
+- CI takes well over the ten minutes it aims at: `.ci/run` took 36 minutes
+  on this machine, mainly for the 2,048 x 2,048 runs (about eight minutes
+  each) and the mutants.
 - `lip_rcmc` keeps its window buffers in flip-flops (about 52,000 flops), and
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, so both
   are large.
