@@ -152,7 +152,7 @@ Geometry words
 ^^^^^^^^^^^^^^
 
 Firmware writes the scalar geometry of a job into ``JOB_GEO0`` to
-``JOB_GEO15``. A 64-bit value takes two words, the low word first. Unsigned
+``JOB_GEO31``. A 64-bit value takes two words, the low word first. Unsigned
 values are written Q.f below, with f fraction bits.
 
 .. list-table::
@@ -191,7 +191,7 @@ values are written Q.f below, with f fraction bits.
      - CELL0
      - Q32.32
      - R_0 / dr, cells, below 2^31
-   * - 11 to 15
+   * - 11 to 31
      - reserved
      -
      - written 0

@@ -396,7 +396,7 @@ Completion records, one per ended job, oldest first, up to eight:
      - DONE_STATUS
      - RO
      - 0 ABORTED, 1 READ_ERR, 2 WRITE_ERR, 3 SLOT_BAD, 4 SHIFT_SAT,
-       5 NONFINITE, 7:6 ERR_RESP
+       5 NONFINITE, 7:6 ERR_RESP, 8 OUT_SAT
    * - 0x088, 0x08C
      - DONE_ERR_ADDR_LO, _HI
      - RO
@@ -466,8 +466,11 @@ Job staging bank, written by firmware before SUBMIT:
    * - 0x144
      - JOB_OUT_SCALE
      - binary32 scale of the uint16 power format
-   * - 0x180 to 0x1BC
-     - JOB_GEO0 to JOB_GEO15
+   * - 0x148, 0x14C
+     - JOB_AUX_BASE_LO, _HI
+     - auxiliary buffer of the CS program
+   * - 0x180 to 0x1FC
+     - JOB_GEO0 to JOB_GEO31
      - geometry words, defined in the arithmetic specification
 
 The staging bank is read-write and keeps its values after SUBMIT, so firmware
@@ -594,7 +597,7 @@ one at a time in submission order, whatever their channel. A job's raw pass
 waits until ingest has finished its whole segment, and the jobs behind it wait
 too.
 
-UPDATE copies the staging geometry words (``JOB_GEO0`` to ``JOB_GEO15``) and
+UPDATE copies the staging geometry words (``JOB_GEO0`` to ``JOB_GEO31``) and
 ``JOB_AZ_START`` into the queued or active job in slot ``UPDATE_SLOT``. The new
 values are used from that job's next pass start. UPDATE to a slot that holds no
 job fails with NO_JOB (12), and one whose AZ_START is not below the job's N_p

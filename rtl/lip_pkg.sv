@@ -117,7 +117,7 @@ package lip_pkg;
   } out_fmt_t;
 
   // Geometry words, meaning given in doc/arithmetic.rst
-  localparam int GEO_WORDS = 16;
+  localparam int GEO_WORDS = 32;
 
   // Active job parameters, as validated and held in a queue slot
   typedef struct packed {
@@ -141,6 +141,7 @@ package lip_pkg;
     addr_t rtable_base;
     addr_t atable_base;
     addr_t dce_base;
+    addr_t aux_base;
     fp32_t out_scale;
     logic [GEO_WORDS-1:0][31:0] geo;
   } job_prm_t;
@@ -209,6 +210,7 @@ package lip_pkg;
 
   // Job completion status
   typedef struct packed {
+    logic out_sat;
     logic [1:0] err_resp;
     logic nonfinite;
     logic shift_sat;

@@ -209,6 +209,8 @@
 #define LIP_DONE_STATUS_NONFINITE_MASK   0x00000020u
 #define LIP_DONE_STATUS_ERR_RESP_SHIFT   6
 #define LIP_DONE_STATUS_ERR_RESP_MASK    0x000000C0u
+#define LIP_DONE_STATUS_OUT_SAT_SHIFT    8
+#define LIP_DONE_STATUS_OUT_SAT_MASK     0x00000100u
 
 /* Job staging bank */
 #define LIP_REG_JOB_CTRL          0x100u
@@ -229,8 +231,10 @@
 #define LIP_REG_JOB_DCE_BASE_LO   0x13Cu
 #define LIP_REG_JOB_DCE_BASE_HI   0x140u
 #define LIP_REG_JOB_OUT_SCALE     0x144u
+#define LIP_REG_JOB_AUX_BASE_LO   0x148u
+#define LIP_REG_JOB_AUX_BASE_HI   0x14Cu
 #define LIP_REG_JOB_GEO(i)        (0x180u + 4u * (i))
-#define LIP_JOB_GEO_COUNT         16u
+#define LIP_JOB_GEO_COUNT         32u
 
 #define LIP_JOB_CTRL_TAG_SHIFT        0
 #define LIP_JOB_CTRL_TAG_MASK         0x0000FFFFu

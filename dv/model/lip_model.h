@@ -7,7 +7,7 @@
 
 #define LIP_LOG2_N_MIN 8
 #define LIP_LOG2_N_MAX 14
-#define LIP_GEO_WORDS 16
+#define LIP_GEO_WORDS 32
 #define LIP_DCE_BLOCK 64
 
 /* Values as in the registers and lip_pkg */
@@ -77,6 +77,7 @@ struct lip_job {
     uint64_t rtable_base;
     uint64_t atable_base;
     uint64_t dce_base;
+    uint64_t aux_base;
     uint32_t out_scale;
     uint32_t geo[LIP_GEO_WORDS];
 };

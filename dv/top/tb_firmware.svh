@@ -197,7 +197,9 @@ task stage_job(tb_job job);
       "JOB_ATABLE_BASE_HI",
       "JOB_DCE_BASE_LO",
       "JOB_DCE_BASE_HI",
-      "JOB_OUT_SCALE"
+      "JOB_OUT_SCALE",
+      "JOB_AUX_BASE_LO",
+      "JOB_AUX_BASE_HI"
   };
   values = '{
       put
@@ -248,9 +250,11 @@ task stage_job(tb_job job);
       job.atable_base[63:32],
       job.dce_base[31:0],
       job.dce_base[63:32],
-      job.out_scale
+      job.out_scale,
+      job.aux_base[31:0],
+      job.aux_base[63:32]
   };
-  for (int i = 0; i < 16; i++) begin
+  for (int i = 0; i < 32; i++) begin
     names.push_back($sformatf("JOB_GEO%0d", i));
     values.push_back(job.geo[i]);
   end

@@ -120,8 +120,9 @@ package tb_pkg;
     longint rtable_base;
     longint atable_base;
     longint dce_base;
+    longint aux_base;
     logic [31:0] out_scale = 32'h3F80_0000;
-    logic [31:0] geo[16];
+    logic [31:0] geo[32];
 
     function int range_cells();
       return 1 << log2_nr;

@@ -73,6 +73,8 @@ module lip_csr
   localparam logic [7:0] J_DCE_LO = 8'h3C;
   localparam logic [7:0] J_DCE_HI = 8'h40;
   localparam logic [7:0] J_OUT_SCALE = 8'h44;
+  localparam logic [7:0] J_AUX_LO = 8'h48;
+  localparam logic [7:0] J_AUX_HI = 8'h4C;
 
   // Ingest statistics, 0x200 and 0x280
   localparam logic [6:0] S_PULSES_LO = 7'h00;
@@ -237,7 +239,7 @@ module lip_csr
       mapped = 1'b1;
       unique case (addr[4:0])
         R_TAG: image = {job.rec_valid, 10'd0, job.rec.channel, 1'b0, job.rec.slot, job.rec.tag};
-        R_STATUS: image = {24'd0, job.rec.status};
+        R_STATUS: image = {23'd0, job.rec.status};
         R_ADDR_LO: image = job.rec.err_addr[31:0];
         R_ADDR_HI: image = {24'd0, job.rec.err_addr[AXI_ADDR_W-1:32]};
         R_SLOT_BAD: image = job.rec.slot_bad_count;
@@ -250,8 +252,8 @@ module lip_csr
 
     if (in_stage) begin
       mapped = 1'b1;
-      if (addr[7:6] == 2'b10) begin
-        image = stage.geo[addr[5:2]];
+      if (addr[7]) begin
+        image = stage.geo[addr[6:2]];
       end else begin
         unique case (addr[7:0])
           J_CTRL:
@@ -285,6 +287,8 @@ module lip_csr
           J_DCE_LO: image = stage.dce_base[31:0];
           J_DCE_HI: image = {24'd0, stage.dce_base[AXI_ADDR_W-1:32]};
           J_OUT_SCALE: image = stage.out_scale;
+          J_AUX_LO: image = stage.aux_base[31:0];
+          J_AUX_HI: image = {24'd0, stage.aux_base[AXI_ADDR_W-1:32]};
           default: mapped = 1'b0;
         endcase
       end
@@ -391,8 +395,8 @@ module lip_csr
     if (!rst_n) begin
       stage <= '0;
     end else if (write && in_stage) begin
-      if (addr[7:6] == 2'b10) begin
-        stage.geo[addr[5:2]] <= merged;
+      if (addr[7]) begin
+        stage.geo[addr[6:2]] <= merged;
       end else begin
         unique case (addr[7:0])
           J_CTRL: begin
@@ -425,6 +429,8 @@ module lip_csr
           J_DCE_LO: stage.dce_base[31:0] <= merged;
           J_DCE_HI: stage.dce_base[AXI_ADDR_W-1:32] <= merged[7:0];
           J_OUT_SCALE: stage.out_scale <= merged;
+          J_AUX_LO: stage.aux_base[31:0] <= merged;
+          J_AUX_HI: stage.aux_base[AXI_ADDR_W-1:32] <= merged[7:0];
           default: ;
         endcase
       end

@@ -5,6 +5,7 @@ interface lip_evt_if;
   logic slot_bad;
   logic shift_sat;
   logic [1:0] nonfinite;
+  logic out_sat;
 
   logic axi_err;
   logic axi_err_write;
@@ -12,11 +13,11 @@ interface lip_evt_if;
   addr_t axi_err_addr;
 
   modport seq(
-      input slot_bad, input shift_sat, input nonfinite,
+      input slot_bad, input shift_sat, input nonfinite, input out_sat,
       input axi_err, input axi_err_write, input axi_err_resp, input axi_err_addr
   );
   modport ct(output slot_bad);
   modport rcmc(output shift_sat);
-  modport out(output nonfinite);
+  modport out(output nonfinite, output out_sat);
   modport axi(output axi_err, output axi_err_write, output axi_err_resp, output axi_err_addr);
 endinterface

@@ -136,8 +136,10 @@ module lip_out
     end
   end
 
-  // Stage 1. Only SLC is built, so the samples pass unchanged, and submission
-  // rejects the power formats.
+  // Stage 1. Only SLC is built, so the samples pass unchanged, submission
+  // rejects the power formats and nothing saturates.
+  assign evt.out_sat = 1'b0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid   <= 1'b0;

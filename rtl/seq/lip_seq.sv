@@ -108,6 +108,7 @@ module lip_seq
   logic [UNIT_COUNT-1:0] busy_q;
   logic slot_bad_q;
   logic shift_sat_q;
+  logic out_sat_q;
   logic [1:0] nonfinite_q;
   logic axi_err_q;
   logic axi_err_write_q;
@@ -180,6 +181,7 @@ module lip_seq
       busy_q <= '0;
       slot_bad_q <= 1'b0;
       shift_sat_q <= 1'b0;
+      out_sat_q <= 1'b0;
       nonfinite_q <= '0;
       axi_err_q <= 1'b0;
       axi_err_write_q <= 1'b0;
@@ -189,6 +191,7 @@ module lip_seq
       busy_q <= pass.busy;
       slot_bad_q <= evt.slot_bad;
       shift_sat_q <= evt.shift_sat;
+      out_sat_q <= evt.out_sat;
       nonfinite_q <= evt.nonfinite;
       axi_err_q <= evt.axi_err;
       axi_err_write_q <= evt.axi_err_write;
@@ -211,7 +214,8 @@ module lip_seq
     np_half = count_t'(1) << (job.stage.log2_np - 4'd1);
     stride_min = {np - job.stage.aperture, 3'b000};
     low_bits = job.stage.work_base[5:0] | job.stage.out_base[5:0] | job.stage.rtable_base[5:0] |
-        job.stage.atable_base[5:0] | job.stage.dce_base[5:0] | job.stage.out_stride[5:0];
+        job.stage.atable_base[5:0] | job.stage.dce_base[5:0] | job.stage.aux_base[5:0] |
+        job.stage.out_stride[5:0];
 
     if (job.stage.mode != BUILD_MODE) stage_check = RSN_MODE_ABSENT;
     else if (job.stage.log2_nr < SIZE_MIN || job.stage.log2_nr > SIZE_MAX ||
@@ -382,6 +386,7 @@ module lip_seq
     if (slot_bad_q) job_status_d.slot_bad = 1'b1;
     if (|nonfinite_q) job_status_d.nonfinite = 1'b1;
     if (shift_sat_q) job_status_d.shift_sat = 1'b1;
+    if (out_sat_q) job_status_d.out_sat = 1'b1;
     if (axi_err_q) begin
       if (axi_err_write_q) job_status_d.write_err = 1'b1;
       else job_status_d.read_err = 1'b1;

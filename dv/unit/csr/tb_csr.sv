@@ -228,7 +228,9 @@ module tb_csr;
     add("LIP_REG_JOB_DCE_BASE_LO", 16'h13C, K_RW, 0, '1);
     add("LIP_REG_JOB_DCE_BASE_HI", 16'h140, K_RW, 0, 32'hFF);
     add("LIP_REG_JOB_OUT_SCALE", 16'h144, K_RW, 0, '1);
-    for (int i = 0; i < 16; i++) begin
+    add("LIP_REG_JOB_AUX_BASE_LO", 16'h148, K_RW, 0, '1);
+    add("LIP_REG_JOB_AUX_BASE_HI", 16'h14C, K_RW, 0, 32'hFF);
+    for (int i = 0; i < 32; i++) begin
       add($sformatf("LIP_REG_JOB_GEO(%0d)", i), 16'h180 + 16'(4 * i), K_RW, 0, '1);
     end
     for (int ch = 0; ch < 2; ch++) begin
@@ -386,6 +388,7 @@ module tb_csr;
     check("header DONE_STATUS.ERR_RESP", lip_regs_field(9), 32'h0000_00C0);
     check("header JOB_CTRL.FORMAT", lip_regs_field(10), 32'h0030_0000);
     check("header JOB_CTRL.LOOKS_AZ", lip_regs_field(11), 32'h7000_0000);
+    check("header DONE_STATUS.OUT_SAT", lip_regs_field(12), 32'h0000_0100);
   endtask
 
   // Read-write registers with full and partial strobes, read-only ignoring writes
@@ -437,10 +440,8 @@ module tb_csr;
         16'h09C,
         16'h0A0,
         16'h0FC,
-        16'h148,
+        16'h150,
         16'h17C,
-        16'h1C0,
-        16'h1FC,
         16'h23C,
         16'h258,
         16'h27C,
