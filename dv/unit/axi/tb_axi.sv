@@ -14,6 +14,7 @@ module tb_axi;
   logic idle;
   int   cycle = 0;
   int   errors = 0;
+  int   checks = 0;
 
   always #5 clk = !clk;
 
@@ -288,6 +289,7 @@ module tb_axi;
     // chose
     always @(posedge clk) begin
       if (wr_if[s].b_valid) begin
+        checks++;
         if (b_seen[s] >= aw_sent[s]) begin
           fail($sformatf("source %0d: B with no burst outstanding", s));
         end else if (expect_b[s].size() == 0) begin
@@ -346,6 +348,7 @@ module tb_axi;
 
   always @(posedge clk) begin
     if (rd_if.r_valid) begin
+      checks++;
       if (r_burst >= ar_sent) begin
         fail("R with no read outstanding");
       end else begin
@@ -455,6 +458,7 @@ module tb_axi;
     // AW
     if (m_axi_awvalid && m_axi_awready) begin
       automatic int src = source_of(m_axi_awid);
+      checks++;
       if (m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01 || m_axi_awlock || m_axi_awcache != 4'b0011 ||
           m_axi_awprot != '0 || m_axi_awqos != '0) begin
         fail("AW attributes");
@@ -572,6 +576,7 @@ module tb_axi;
 
     // AR
     if (m_axi_arvalid && m_axi_arready) begin
+      checks++;
       if (m_axi_arid != ID_RD_CT || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01 ||
           m_axi_arlock || m_axi_arcache != 4'b0011 || m_axi_arprot != '0 || m_axi_arqos != '0) begin
         fail("AR attributes");
@@ -950,8 +955,9 @@ module tb_axi;
              slave_bursts, slave_beats, r_burst, w_ahead_beats);
     $display("%0d write and %0d read error responses, %0d events, %0d write and read errors met",
              wr_errors_sent, rd_errors_sent, events_seen, events_merged);
+    // Every AW, AR, R beat and B response is one check
+    $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     if (errors != 0) $fatal(1, "axi: %0d errors", errors);
-    $display("PASS tb_axi");
     $finish;
   end
 

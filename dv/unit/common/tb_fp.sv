@@ -436,8 +436,12 @@ module tb_fp;
     $display(
         "fp: %0d corner and %0d random vectors per operator, %0d add, %0d mul, %0d cmul, %0d cmul_real, %0d i2f checked",
         corner_vectors, RANDOM_VECTORS, add_done, mul_done, cmul_done, real_done, i2f_done);
+    begin
+      int checked;
+      checked = add_done + mul_done + cmul_done + real_done + i2f_done;
+      $display("%0d passed, %0d failed", (checked > errors) ? checked - errors : 0, errors);
+    end
     if (errors != 0) $fatal(1, "fp: %0d mismatches", errors);
-    $display("PASS tb_fp");
     $finish;
   end
 

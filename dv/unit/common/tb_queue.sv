@@ -258,11 +258,17 @@ module tb_queue;
 
   initial begin
     int total;
+    int clean;
     wait (done == '1);
     total = 0;
-    for (int i = 0; i < BENCHES; i++) total += errors[i];
+    clean = 0;
+    for (int i = 0; i < BENCHES; i++) begin
+      total += errors[i];
+      if (errors[i] == 0) clean++;
+    end
+    // One check per queue configuration
+    $display("%0d passed, %0d failed", clean, BENCHES - clean);
     if (total != 0) $fatal(1, "queue: %0d errors", total);
-    $display("PASS tb_queue");
     $finish;
   end
 

@@ -280,15 +280,22 @@ module tb_ram;
 
   initial begin
     int total;
+    int clean;
     wait (done == '1);
     total = 0;
-    for (int i = 0; i < BENCHES; i++) total += errors[i];
-    if (total != 0) $fatal(1, "ram: %0d errors", total);
+    clean = 0;
+    for (int i = 0; i < BENCHES; i++) begin
+      total += errors[i];
+      if (errors[i] == 0) clean++;
+    end
 `ifdef LIP_ASAP7
-    $display("PASS tb_ram (LIP_ASAP7 macro tiling)");
+    $display("tb_ram with the LIP_ASAP7 macro tiling");
 `else
-    $display("PASS tb_ram (behavioural arrays)");
+    $display("tb_ram with behavioural arrays");
 `endif
+    // One check per RAM configuration
+    $display("%0d passed, %0d failed", clean, BENCHES - clean);
+    if (total != 0) $fatal(1, "ram: %0d errors", total);
     $finish;
   end
 
