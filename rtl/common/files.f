@@ -11,6 +11,7 @@ rtl/common/lip_cmul.sv
 rtl/common/lip_cmul_real.sv
 rtl/common/lip_i2f.sv
 rtl/common/lip_handshake_chk.sv
+rtl/common/lip_wr_chk.sv
 rtl/common/lip_fifo_chk.sv
 rtl/common/lip_skid_chk.sv
 rtl/common/lip_fifo_bind.sv
