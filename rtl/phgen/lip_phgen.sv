@@ -15,7 +15,8 @@ module lip_phgen
     output logic             busy,
            lip_stream_if.snk table_in,
            lip_stream_if.src chirp,
-           lip_phasor_if.src phasor
+           lip_phasor_if.src phasor,
+           lip_shift_if.src  shift
 );
 
   localparam int LANES = 2;
@@ -211,17 +212,16 @@ module lip_phgen
   index_t geo_win_idx[BINS];
   logic [63:0] geo_phase_start[BINS];
   logic [63:0] geo_phase_slope[BINS];
-  // The RCMC shift has no consumer in this build yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [95:0] geo_shift_start[BINS];
   logic [63:0] geo_shift_slope[BINS];
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] shift_full;
   index_t bank_win_idx[2][BINS];
   logic [63:0] bank_phase_start[2][BINS];
   logic [63:0] bank_phase_slope[2][BINS];
 
   assign groups = GROUP_W'((1 << log2_np) >> 2);
-  assign geo_start = run_c && !geo_running && geo_group != groups && !bank_full[geo_group[0]];
+  assign geo_start = run_c && !geo_running && geo_group != groups && !bank_full[geo_group[0]] &&
+      !shift_full[geo_group[0]];
 
   for (genvar bin = 0; bin < BINS; bin++) begin : g_geo
     lip_phgen_geo u_geo (
@@ -244,6 +244,20 @@ module lip_phgen
         .shift_slope(geo_shift_slope[bin])
     );
   end
+
+  lip_phgen_shift #(
+      .GROUP_W(GROUP_W)
+  ) u_shift (
+      .clk       (clk),
+      .rst_n     (unit_rst_n),
+      .clear     (state == ST_SETUP),
+      .store     (&geo_done),
+      .store_bank(geo_group[0]),
+      .start     (geo_shift_start),
+      .slope     (geo_shift_slope),
+      .bank_full (shift_full),
+      .shift     (shift)
+  );
 
   // Group streaming
   logic [GROUP_W-1:0] group;

@@ -25,13 +25,19 @@ module lip_phgen_syn
     output cplx_t     [1:0] phasor_data,
     output index_t    [1:0] phasor_win_idx,
     output logic            phasor_last,
-    output tag_t            phasor_tag
+    output tag_t            phasor_tag,
+    output logic            shift_valid,
+    input  logic            shift_ready,
+    output logic     [95:0] shift_start,
+    output logic     [63:0] shift_slope,
+    output tag_t            shift_tag
 );
 
   lip_pass_if pass_if ();
   lip_stream_if #(.LANES(1)) table_if ();
   lip_stream_if #(.LANES(1)) chirp_if ();
   lip_phasor_if phasor_if ();
+  lip_shift_if shift_if ();
 
   assign pass_if.ctl = pass_ctl;
 
@@ -56,6 +62,12 @@ module lip_phgen_syn
   assign phasor_tag = phasor_if.tag;
   assign phasor_if.ready = phasor_ready;
 
+  assign shift_valid = shift_if.valid;
+  assign shift_start = shift_if.start;
+  assign shift_slope = shift_if.slope;
+  assign shift_tag = shift_if.tag;
+  assign shift_if.ready = shift_ready;
+
   lip_phgen #(
       .LOG2_N(LOG2_N)
   ) u_phgen (
@@ -65,7 +77,8 @@ module lip_phgen_syn
       .busy    (busy),
       .table_in(table_if),
       .chirp   (chirp_if),
-      .phasor  (phasor_if)
+      .phasor  (phasor_if),
+      .shift   (shift_if)
   );
 
 endmodule

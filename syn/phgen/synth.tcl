@@ -13,7 +13,8 @@ foreach lib [concat $libs [glob $::env(SYN_MACRO_LIBS)]] {
 
 # Checkers and binds are left out, and the RAM wrappers see the macros
 set sources [list $root/rtl/lip_pkg.sv $root/rtl/tables/lip_sincos_pkg.sv \
-  $root/rtl/if/lip_stream_if.sv $root/rtl/if/lip_phasor_if.sv $root/rtl/if/lip_pass_if.sv]
+  $root/rtl/if/lip_stream_if.sv $root/rtl/if/lip_phasor_if.sv $root/rtl/if/lip_shift_if.sv \
+  $root/rtl/if/lip_pass_if.sv]
 foreach list [concat rtl/common/files.f $::env(SYN_FLISTS)] {
   set f [open $root/$list]
   foreach line [split [read $f] "\n"] {

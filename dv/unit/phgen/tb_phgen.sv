@@ -213,6 +213,7 @@ module tb_phgen;
   lip_stream_if #(.LANES(1)) table_bus ();
   lip_stream_if #(.LANES(1)) chirp_bus ();
   lip_phasor_if phasor_bus ();
+  lip_shift_if shift_bus ();
 
   lip_phgen #(
       .LOG2_N(LOG2_N_MAX)
@@ -223,7 +224,8 @@ module tb_phgen;
       .busy    (busy),
       .table_in(table_bus),
       .chirp   (chirp_bus),
-      .phasor  (phasor_bus)
+      .phasor  (phasor_bus),
+      .shift   (shift_bus)
   );
 
   int ready_pct = 70;
@@ -235,10 +237,8 @@ module tb_phgen;
     if (!rst_n) begin
       table_bus.valid  <= 1'b0;
       chirp_bus.ready  <= 1'b0;
-      phasor_bus.ready <= 1'b0;
     end else begin
-      chirp_bus.ready  <= $urandom_range(0, 99) < ready_pct;
-      phasor_bus.ready <= $urandom_range(0, 99) < ready_pct;
+      chirp_bus.ready <= $urandom_range(0, 99) < ready_pct;
       if (table_bus.valid && table_bus.ready) begin
         void'(table_queue.pop_front());
         void'(table_last.pop_front());
@@ -251,6 +251,48 @@ module tb_phgen;
           table_bus.eop <= table_last[0];
           table_bus.tag <= '0;
         end
+      end
+    end
+  end
+
+  // Shift words go into one slot per bin, as in lip_rcmc. A slot frees when
+  // the first beat of its line is taken, and that beat waits for its word,
+  // so the phasor sink stands in for the issue side of lip_rcmc.
+  int shift_ready_pct = 70;
+  logic shift_allow;
+  logic [3:0] slot_loaded;
+  logic [1:0] slot_next;
+  logic phasor_take;
+  logic first_of_line;
+  int phasor_beats;
+  int line_pairs = 1;
+  int shift_waits;
+
+  assign first_of_line = (phasor_beats / 4) % line_pairs == 0;
+  assign phasor_bus.ready = phasor_take && (!first_of_line || slot_loaded[phasor_beats%4]);
+  assign shift_bus.ready = shift_allow && !slot_loaded[slot_next];
+
+  always @(posedge clk) begin
+    if (!rst_n || pass_bus.ctl.start || pass_bus.ctl.stop) begin
+      phasor_take <= 1'b0;
+      shift_allow <= 1'b0;
+      slot_loaded <= '0;
+      slot_next <= '0;
+      phasor_beats <= 0;
+      shift_waits <= 0;
+    end else begin
+      phasor_take <= $urandom_range(0, 99) < ready_pct;
+      shift_allow <= $urandom_range(0, 99) < shift_ready_pct;
+      if (phasor_bus.valid && phasor_take && first_of_line && !slot_loaded[phasor_beats%4]) begin
+        shift_waits <= shift_waits + 1;
+      end
+      if (phasor_bus.valid && phasor_bus.ready) begin
+        phasor_beats <= phasor_beats + 1;
+        if (first_of_line) slot_loaded[phasor_beats%4] <= 1'b0;
+      end
+      if (shift_bus.valid && shift_bus.ready) begin
+        slot_loaded[slot_next] <= 1'b1;
+        slot_next <= slot_next + 2'd1;
       end
     end
   end
@@ -323,6 +365,9 @@ module tb_phgen;
     check(!busy && table_queue.size() == 0, "pass R did not finish cleanly");
   endtask
 
+  int phasor_span;
+  int lines_over;
+
   task automatic test_pass_c(int log2_nr, int chirp_len, geometry_t cfg, int stop_after,
                              output int cycles);
     job_prm_t prm = '0;
@@ -330,6 +375,8 @@ module tb_phgen;
     int pairs = ((1 << log2_nr) - chirp_len) / 2;
     int beats = groups * pairs * 4;
     int received = 0;
+    int shifts = 0;
+    int first_cycle = 0;
     int unsigned bin_idx[4];
     longint unsigned bin_start[4];
     longint unsigned bin_slope[4];
@@ -343,6 +390,8 @@ module tb_phgen;
     {prm.geo[6], prm.geo[5]} = cfg.phase0;
     {prm.geo[8], prm.geo[7]} = cfg.phase1;
     {prm.geo[10], prm.geo[9]} = cfg.cell0;
+    line_pairs = pairs;
+    lines_over = 0;
     start_pass(PASS_C, prm);
     cycles = 0;
     while (received < beats && cycles < 50 * beats + 10000) begin
@@ -353,8 +402,33 @@ module tb_phgen;
         @(posedge clk);
         pass_bus.ctl.stop <= 1'b0;
         repeat (3) @(posedge clk);
-        check(!busy && !phasor_bus.valid, "phgen still active after stop");
+        check(!busy && !phasor_bus.valid && !shift_bus.valid, "phgen still active after stop");
         return;
+      end
+      if (shift_bus.valid && shift_bus.ready) begin
+        int unsigned idx;
+        longint unsigned phase_start;
+        longint unsigned phase_slope;
+        longint unsigned shift_low;
+        int unsigned shift_high;
+        longint unsigned shift_slope;
+        ref_geometry(shifts, cfg.log2_np, cfg.beta, cfg.dc_frac, 32'(cfg.dc_ambig), cfg.phase0,
+                     cfg.phase1, cfg.cell0, idx, phase_start, phase_slope, shift_low, shift_high,
+                     shift_slope);
+        check(shifts < 4 * groups && shift_bus.start == {shift_high, shift_low} &&
+                  shift_bus.slope == shift_slope && shift_bus.tag == {6'(shifts / 4), 2'(shifts % 4)},
+              $sformatf(
+              "shift word %0d: got H0 %h H1 %h tag %h, expected %h%h %h",
+              shifts,
+              shift_bus.start,
+              shift_bus.slope,
+              shift_bus.tag,
+              shift_high,
+              shift_low,
+              shift_slope
+              ));
+        if (shift_high > 64 || (shift_high == 64 && shift_low != 0)) lines_over++;
+        shifts++;
       end
       if (phasor_bus.valid && phasor_bus.ready) begin
         int group = received / (pairs * 4);
@@ -382,6 +456,8 @@ module tb_phgen;
               phasor_bus.phasor[lane].im == sin_word &&
               phasor_bus.win_idx[lane] == index_t'(bin_idx[bin]);
         end
+        if (received == 0) first_cycle = cycles;
+        phasor_span = cycles - first_cycle + 1;
         check(ok, $sformatf(
               "phasor beat %0d (group %0d pair %0d bin %0d): got %h idx %0d",
               received,
@@ -397,6 +473,8 @@ module tb_phgen;
     repeat (3) @(posedge clk);
     check(received == beats && !busy, $sformatf(
           "pass C ended after %0d of %0d beats", received, beats));
+    check(shifts == 4 * groups && !shift_bus.valid, $sformatf(
+          "pass C gave %0d shift words for %0d lines", shifts, 4 * groups));
   endtask
 
   initial begin
@@ -433,13 +511,34 @@ module tb_phgen;
 
     // Pass C at full rate with the smallest groups
     ready_pct = 100;
+    shift_ready_pct = 100;
     cfg = make_geometry(8, 0.05, 0.5 - 1.0 / 1048576.0, 2, 1.2e8, 1500.0, 2.0e6);
     test_pass_c(8, 128, cfg, 0, cycles);
-    $display("pass C: %0d beats in %0d cycles", 64 * 64 * 4, cycles);
+    $display("pass C: %0d beats in %0d cycles, %0d waits for a shift word", 64 * 64 * 4, cycles,
+             shift_waits);
     check(cycles < 64 * 64 * 4 + 1200, $sformatf("pass C too slow: %0d cycles", cycles));
+    check(shift_waits == 0, $sformatf("pass C waited %0d cycles for shift words", shift_waits));
+
+    // One group ahead at N_r = 1,024 with the longest chirp, 256 beats a
+    // line, and shifts on both sides of the 64-cell limit
+    cfg = make_geometry(6, 0.25, 0.5 - 1.0 / 1048576.0, 2, 1.2e8, 1500.0, 300.0);
+    test_pass_c(10, 512, cfg, 0, cycles);
+    $display("pass C at N_r 1024, N_c 512: %0d beats in %0d cycles from the first, %0d waits",
+             16 * 1024, phasor_span, shift_waits);
+    $display("pass C at N_r 1024, N_c 512: %0d of 64 lines start above 64 cells", lines_over);
+    check(shift_waits == 0, $sformatf("pass C waited %0d cycles for shift words", shift_waits));
+    check(phasor_span <= 16 * 1024 + 16, $sformatf(
+          "pass C at N_r 1024: %0d cycles for %0d beats", phasor_span, 16 * 1024));
+    check(lines_over > 0 && lines_over < 64, $sformatf(
+          "pass C at N_r 1024: %0d lines above 64 cells", lines_over));
+
+    // Centroid at -PRF/2 with ambiguity -3, backpressure on both outputs
+    ready_pct = 60;
+    shift_ready_pct = 40;
+    cfg = make_geometry(6, 0.04, -0.5, -3, 3.0e7, 33.0, 2.0e4);
+    test_pass_c(9, 128, cfg, 0, cycles);
 
     // Pass C on 16,380-cell lines with backpressure
-    ready_pct = 60;
     cfg = make_geometry(3, 0.0083, -0.45, -1, 5.5e7, 80.3, 680000.0);
     test_pass_c(14, 4, cfg, 0, cycles);
 

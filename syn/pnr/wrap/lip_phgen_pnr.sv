@@ -34,6 +34,13 @@ module lip_phgen_pnr
     output logic phasor_last,
     output tag_t phasor_tag,
 
+    // RCMC shift words
+    output logic shift_valid,
+    input logic shift_ready,
+    output logic [95:0] shift_start,
+    output logic [63:0] shift_slope,
+    output tag_t shift_tag,
+
     output logic busy
 );
 
@@ -41,6 +48,7 @@ module lip_phgen_pnr
   lip_stream_if #(.LANES(1)) table_in ();
   lip_stream_if #(.LANES(1)) chirp ();
   lip_phasor_if phasor ();
+  lip_shift_if shift ();
 
   assign pass.ctl = pass_ctl;
 
@@ -65,6 +73,12 @@ module lip_phgen_pnr
   assign phasor_tag = phasor.tag;
   assign phasor.ready = phasor_ready;
 
+  assign shift_valid = shift.valid;
+  assign shift_start = shift.start;
+  assign shift_slope = shift.slope;
+  assign shift_tag = shift.tag;
+  assign shift.ready = shift_ready;
+
   lip_phgen #(
       .LOG2_N(LOG2_N)
   ) u_phgen (
@@ -74,7 +88,8 @@ module lip_phgen_pnr
       .busy(busy),
       .table_in(table_in),
       .chirp(chirp),
-      .phasor(phasor)
+      .phasor(phasor),
+      .shift(shift)
   );
 
 endmodule

@@ -1,0 +1,77 @@
+// Per-line RCMC shift words of pass C. The geometry engines store the start
+// and slope of a group's four bins into one of two banks, and the words leave
+// one per line in bin order, tagged like the data. A bank is free for the
+// engines again once its fourth word has been taken.
+module lip_phgen_shift
+  import lip_pkg::*;
+#(
+    parameter int GROUP_W = LOG2_N_MAX - 1
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  logic                      store,
+    input  logic                      store_bank,
+    input  logic              [ 95:0] start      [4],
+    input  logic              [ 63:0] slope      [4],
+    output logic              [  1:0] bank_full,
+           lip_shift_if.src           shift
+);
+
+  localparam int BINS = 4;
+
+  logic [95:0] bank_start[2][BINS];
+  logic [63:0] bank_slope[2][BINS];
+  logic [GROUP_W-1:0] group;
+  logic [1:0] bin;
+  logic take;
+
+  assign take = bank_full[group[0]] && (!shift.valid || shift.ready);
+
+  // Banks
+  always_ff @(posedge clk) begin
+    if (store) begin
+      for (int index = 0; index < BINS; index++) begin
+        bank_start[store_bank][index] <= start[index];
+        bank_slope[store_bank][index] <= slope[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      bank_full <= '0;
+      group <= '0;
+      bin <= '0;
+    end else begin
+      if (store) bank_full[store_bank] <= 1'b1;
+      if (take) begin
+        bin <= bin + 2'd1;
+        if (bin == 2'd3) begin
+          bank_full[group[0]] <= 1'b0;
+          group <= group + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Output register
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      shift.valid <= 1'b0;
+    end else if (take) begin
+      shift.valid <= 1'b1;
+    end else if (shift.ready) begin
+      shift.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      shift.start <= bank_start[group[0]][bin];
+      shift.slope <= bank_slope[group[0]][bin];
+      shift.tag   <= {group[5:0], bin};
+    end
+  end
+
+endmodule
