@@ -1,4 +1,5 @@
-// Stream multiplexers between lip_ct, the FFTs, lip_spmul, lip_phgen and lip_out.
+// Stream multiplexers between lip_ct, the FFTs, lip_spmul, lip_phgen, lip_rcmc
+// and lip_out.
 // The pass type is registered here before it fans out to the muxes, which is
 // safe because no sample reaches the route within a cycle of a pass start.
 // Passes B and D fork the corner-turn stream into the two FFTs and join their
@@ -19,6 +20,8 @@ module lip_route
     lip_stream_if.snk spmul_out,
     lip_stream_if.src phgen_table,
     lip_stream_if.snk phgen_chirp,
+    lip_stream_if.src rcmc_in,
+    lip_stream_if.snk rcmc_out,
     lip_stream_if.src out_in,
     output fft_cfg_t fft0_cfg,
     output fft_cfg_t fft1_cfg
@@ -128,6 +131,12 @@ module lip_route
     phgen_table.eop = 1'b0;
     phgen_table.tag = '0;
     phgen_chirp.ready = 1'b0;
+    rcmc_in.valid = 1'b0;
+    rcmc_in.data = '0;
+    rcmc_in.last = 1'b0;
+    rcmc_in.eop = 1'b0;
+    rcmc_in.tag = '0;
+    rcmc_out.ready = 1'b0;
     out_in.valid = 1'b0;
     out_in.data = '0;
     out_in.last = 1'b0;
@@ -231,14 +240,21 @@ module lip_route
         end
       end
 
-      // Azimuth filter on four-line groups
+      // Migration correction and azimuth filter on four-line groups
       PASS_C: begin
-        spmul_in.valid = ct_rd.valid;
-        spmul_in.data = ct_rd.data;
-        spmul_in.last = ct_rd.last;
-        spmul_in.eop = ct_rd.eop;
-        spmul_in.tag = ct_rd.tag;
-        ct_rd.ready = spmul_in.ready;
+        rcmc_in.valid = ct_rd.valid;
+        rcmc_in.data = ct_rd.data;
+        rcmc_in.last = ct_rd.last;
+        rcmc_in.eop = ct_rd.eop;
+        rcmc_in.tag = ct_rd.tag;
+        ct_rd.ready = rcmc_in.ready;
+
+        spmul_in.valid = rcmc_out.valid;
+        spmul_in.data = rcmc_out.data;
+        spmul_in.last = rcmc_out.last;
+        spmul_in.eop = rcmc_out.eop;
+        spmul_in.tag = rcmc_out.tag;
+        rcmc_out.ready = spmul_in.ready;
 
         ct_wr.valid = spmul_out.valid;
         ct_wr.data = spmul_out.data;

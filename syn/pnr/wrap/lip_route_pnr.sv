@@ -88,6 +88,20 @@ module lip_route_pnr
     input logic phgen_chirp_eop,
     input tag_t phgen_chirp_tag,
 
+    // lip_rcmc
+    output logic rcmc_in_valid,
+    input logic rcmc_in_ready,
+    output cplx_t [1:0] rcmc_in_data,
+    output logic rcmc_in_last,
+    output logic rcmc_in_eop,
+    output tag_t rcmc_in_tag,
+    input logic rcmc_out_valid,
+    output logic rcmc_out_ready,
+    input cplx_t [1:0] rcmc_out_data,
+    input logic rcmc_out_last,
+    input logic rcmc_out_eop,
+    input tag_t rcmc_out_tag,
+
     // lip_out
     output logic out_in_valid,
     input logic out_in_ready,
@@ -111,6 +125,8 @@ module lip_route_pnr
   lip_stream_if #(.LANES(2)) spmul_out ();
   lip_stream_if #(.LANES(1)) phgen_table ();
   lip_stream_if #(.LANES(1)) phgen_chirp ();
+  lip_stream_if #(.LANES(2)) rcmc_in ();
+  lip_stream_if #(.LANES(2)) rcmc_out ();
   lip_stream_if #(.LANES(2)) out_in ();
 
   assign pass.ctl = pass_ctl;
@@ -185,6 +201,20 @@ module lip_route_pnr
   assign phgen_chirp.tag = phgen_chirp_tag;
   assign phgen_chirp_ready = phgen_chirp.ready;
 
+  assign rcmc_in_valid = rcmc_in.valid;
+  assign rcmc_in_data = rcmc_in.data;
+  assign rcmc_in_last = rcmc_in.last;
+  assign rcmc_in_eop = rcmc_in.eop;
+  assign rcmc_in_tag = rcmc_in.tag;
+  assign rcmc_in.ready = rcmc_in_ready;
+
+  assign rcmc_out.valid = rcmc_out_valid;
+  assign rcmc_out.data = rcmc_out_data;
+  assign rcmc_out.last = rcmc_out_last;
+  assign rcmc_out.eop = rcmc_out_eop;
+  assign rcmc_out.tag = rcmc_out_tag;
+  assign rcmc_out_ready = rcmc_out.ready;
+
   assign out_in_valid = out_in.valid;
   assign out_in_data = out_in.data;
   assign out_in_last = out_in.last;
@@ -206,6 +236,8 @@ module lip_route_pnr
       .spmul_out(spmul_out),
       .phgen_table(phgen_table),
       .phgen_chirp(phgen_chirp),
+      .rcmc_in(rcmc_in),
+      .rcmc_out(rcmc_out),
       .out_in(out_in),
       .fft0_cfg(fft0_cfg),
       .fft1_cfg(fft1_cfg)
