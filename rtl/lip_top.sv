@@ -109,8 +109,11 @@ module lip_top
   lip_stream_if #(.LANES(2)) spmul_out ();
   lip_stream_if #(.LANES(1)) phgen_table ();
   lip_stream_if #(.LANES(1)) phgen_chirp ();
+  lip_stream_if #(.LANES(2)) rcmc_in ();
+  lip_stream_if #(.LANES(2)) rcmc_out ();
   lip_stream_if #(.LANES(2)) out_in ();
   lip_phasor_if phasor_bus ();
+  lip_shift_if shift_bus ();
 
   fft_cfg_t fft0_cfg;
   fft_cfg_t fft1_cfg;
@@ -162,9 +165,32 @@ module lip_top
     $error("lip_top: BUILD %0d is not available, only the RD build (0) is", BUILD);
   end
 
-  // Units not present in this build report idle
-  assign pass_bus.busy[UNIT_RCMC] = 1'b0;
-  assign evt.shift_sat = 1'b0;
+  // Migration correction, RD build only. Without it the unit reports idle
+  // and its streams stay quiet.
+  if (BUILD == BUILD_RD) begin : g_rcmc
+    lip_rcmc #(
+        .LOG2_N(LOG2_N)
+    ) u_rcmc (
+        .clk(clk),
+        .rst_n(rst_n),
+        .pass(pass_bus),
+        .busy(pass_bus.busy[UNIT_RCMC]),
+        .in(rcmc_in),
+        .out(rcmc_out),
+        .shift(shift_bus),
+        .evt(evt)
+    );
+  end else begin : g_no_rcmc
+    assign pass_bus.busy[UNIT_RCMC] = 1'b0;
+    assign evt.shift_sat = 1'b0;
+    assign rcmc_in.ready = 1'b0;
+    assign rcmc_out.valid = 1'b0;
+    assign rcmc_out.data = '0;
+    assign rcmc_out.last = 1'b0;
+    assign rcmc_out.eop = 1'b0;
+    assign rcmc_out.tag = '0;
+    assign shift_bus.ready = 1'b0;
+  end
 
   lip_csr #(
       .BUILD(BUILD),
@@ -285,6 +311,8 @@ module lip_top
       .spmul_out(spmul_out),
       .phgen_table(phgen_table),
       .phgen_chirp(phgen_chirp),
+      .rcmc_in(rcmc_in),
+      .rcmc_out(rcmc_out),
       .out_in(out_in),
       .fft0_cfg(fft0_cfg),
       .fft1_cfg(fft1_cfg)
@@ -335,7 +363,8 @@ module lip_top
       .busy(pass_bus.busy[UNIT_PHGEN]),
       .table_in(phgen_table),
       .chirp(phgen_chirp),
-      .phasor(phasor_bus)
+      .phasor(phasor_bus),
+      .shift(shift_bus)
   );
 
   lip_dce #(

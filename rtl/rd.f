@@ -2,6 +2,7 @@ rtl/lip_pkg.sv
 -f rtl/tables/files.f
 rtl/if/lip_stream_if.sv
 rtl/if/lip_phasor_if.sv
+rtl/if/lip_shift_if.sv
 rtl/if/lip_wr_if.sv
 rtl/if/lip_rd_if.sv
 rtl/if/lip_pass_if.sv
@@ -21,6 +22,8 @@ rtl/if/lip_raw_if.sv
 -f rtl/fft/files.f
 -f rtl/spmul/files.f
 -f rtl/phgen/files.f
+-f rtl/rcmc/files.f
+-f rtl/rcmc/chk.f
 -f rtl/out/files.f
 -f rtl/dce/files.f
 rtl/lip_top.sv
