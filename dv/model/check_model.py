@@ -354,7 +354,7 @@ def cut_measure(line, peak, length=64, upsample=32):
     return position, pslr, islr, (high - low) / upsample
 
 
-def chain_checks(program, build, name, results, focused=True):
+def chain_checks(program, build, name, results):
     directory = build / f"check-{name}"
     directory.mkdir(parents=True, exist_ok=True)
     subprocess.run([program, str(build), name], check=True)
@@ -388,17 +388,21 @@ def chain_checks(program, build, name, results, focused=True):
     spectrum = np.conj(np.fft.fft(reference))
     compressed = np.fft.ifft(np.fft.fft(echo, axis=1) * spectrum, axis=1)[:, :valid].T
     azimuth = np.fft.fft(compressed, axis=1)
-    filtered = azimuth.copy()
-    saturated = 0
-    if info["rcmc"]:
-        taps = words_to_float(interpolation_words().ravel()).reshape(64, 8)
-        filtered, saturated = rcmc_numpy(azimuth, engine, taps)
+    taps = words_to_float(interpolation_words().ravel()).reshape(64, 8)
+    shifted, saturated = rcmc_numpy(azimuth, engine, taps)
+    largest = max(value["h0"] + (valid - 1) * value["s"] for value in engine) / 2.0**64
+    print(f"{name}: largest RCMC shift {largest:.2f} cells")
     cell = np.arange(valid, dtype=object)
+    filter_phasors = np.empty_like(azimuth)
     for k, value in enumerate(engine):
         phase = np.array([((value["f0"] + r * value["f1"]) & MASK64) / 2.0**64 for r in cell])
-        filtered[:, k] *= window[value["index"]] * np.exp(2j * np.pi * phase)
-    lines = np.fft.ifft(filtered, axis=1)
-    image = lines[:, (start + np.arange(samples)) % pulses]
+        filter_phasors[:, k] = window[value["index"]] * np.exp(2j * np.pi * phase)
+    filtered = shifted * filter_phasors
+    trim = (start + np.arange(samples)) % pulses
+    image = np.fft.ifft(filtered, axis=1)[:, trim]
+
+    # The same chain without RCMC, only to show what RCMC gains
+    unshifted = np.fft.ifft(azimuth * filter_phasors, axis=1)[:, trim]
 
     stages = [
         ("pass A", "range", compressed, pulses),
@@ -420,6 +424,24 @@ def chain_checks(program, build, name, results, focused=True):
 
     # Point response, NumPy measure against the C measure of the same image
     target_cell, target_sample = int(info["target_cell"]), int(info["target_sample"])
+    measures = point_measures(image, target_cell, target_sample, name, True)
+    for axis in ("range", "azimuth"):
+        position, pslr, islr = (measures[axis][key] for key in ("position", "pslr", "islr"))
+        results.check(f"{name} {axis} position", abs(position - info[f"{axis}_position_f64"]) < 0.02, position)
+        results.check(f"{name} {axis} PSLR", abs(pslr - info[f"{axis}_pslr_f64"]) < 0.05, pslr)
+        results.check(f"{name} {axis} ISLR", abs(islr - info[f"{axis}_islr_f64"]) < 0.05, islr)
+        results.check(f"{name} {axis} focused at the target", abs(measures[axis]["offset"]) < 0.2, position)
+        if name == "rectangular":
+            results.check(f"{name} {axis} PSLR without window", -14.0 < pslr < -13.0, pslr)
+        else:
+            results.check(f"{name} {axis} PSLR with window", pslr < -25.0, pslr)
+        for key in ("position", "pslr", "islr"):
+            difference = info[f"{axis}_{key}_bt"] - info[f"{axis}_{key}_f64"]
+            results.check(f"{name} bit-true {axis} {key}", abs(difference) < 0.02, difference)
+    return measures, point_measures(unshifted, target_cell, target_sample, f"{name} without rcmc", False)
+
+
+def point_measures(image, target_cell, target_sample, label, verbose):
     near = np.abs(image[target_cell - 4 : target_cell + 5, target_sample - 4 : target_sample + 5])
     peak_cell, peak_sample = np.unravel_index(np.argmax(near), near.shape)
     peak_cell += target_cell - 4
@@ -430,22 +452,11 @@ def chain_checks(program, build, name, results, focused=True):
         ("azimuth", image[peak_cell, :], peak_sample, target_sample),
     ):
         position, pslr, islr, width = cut_measure(line, peak)
-        measures[axis] = {"offset": position - target, "pslr": pslr, "islr": islr, "width": width}
-        print(
-            f"{name} {axis}: position {position:.4f}, PSLR {pslr:.2f} dB, ISLR {islr:.2f} dB, 3 dB width {width:.3f}"
-        )
-        results.check(f"{name} {axis} position", abs(position - info[f"{axis}_position_f64"]) < 0.02, position)
-        results.check(f"{name} {axis} PSLR", abs(pslr - info[f"{axis}_pslr_f64"]) < 0.05, pslr)
-        results.check(f"{name} {axis} ISLR", abs(islr - info[f"{axis}_islr_f64"]) < 0.05, islr)
-        if focused:
-            results.check(f"{name} {axis} focused at the target", abs(position - target) < 0.2, position)
-            if name == "rectangular":
-                results.check(f"{name} {axis} PSLR without window", -14.0 < pslr < -13.0, pslr)
-            else:
-                results.check(f"{name} {axis} PSLR with window", pslr < -25.0, pslr)
-        for key in ("position", "pslr", "islr"):
-            difference = info[f"{axis}_{key}_bt"] - info[f"{axis}_{key}_f64"]
-            results.check(f"{name} bit-true {axis} {key}", abs(difference) < 0.02, difference)
+        measures[axis] = {"position": position, "offset": position - target, "pslr": pslr, "islr": islr, "width": width}
+        if verbose:
+            print(
+                f"{label} {axis}: position {position:.4f}, PSLR {pslr:.2f} dB, ISLR {islr:.2f} dB, 3 dB width {width:.3f}"
+            )
     return measures
 
 
@@ -479,8 +490,7 @@ def main():
     interpolation_table_checks(interpolation_words(), results)
     for name in ("rectangular", "taylor"):
         chain_checks(str(build / "model_check"), build, name, results)
-    without = chain_checks(str(build / "model_check"), build, "migration", results, focused=False)
-    with_rcmc = chain_checks(str(build / "model_check"), build, "rcmc", results)
+    with_rcmc, without = chain_checks(str(build / "model_check"), build, "migration", results)
     rcmc_gain_checks(without, with_rcmc, results)
     print(f"check_model: {results.passed} passed, {results.failed} failed")
     return 1 if results.failed else 0

@@ -722,8 +722,6 @@ static int pass_filter(struct lip_model *model)
     uint32_t *shifted = malloc((size_t)2 * cells * sizeof *shifted);
     double *column_f64 = malloc((size_t)2 * cells * sizeof *column_f64);
     double *shifted_f64 = malloc((size_t)2 * cells * sizeof *shifted_f64);
-    uint32_t *line = model->rcmc ? shifted : column;
-    double *line_f64 = model->rcmc ? shifted_f64 : column_f64;
     unsigned pair, bin, r;
     int result = 0;
 
@@ -735,6 +733,7 @@ static int pass_filter(struct lip_model *model)
     model->status.shift_saturated = 0;
     model->status.shift_saturated_lines = 0;
     for (bin = 0; bin < pulses && result == 0; bin++) {
+        struct lip_bin_geometry geometry;
         int filter_saturated = 0;
 
         for (r = 0; r < cells; r++) {
@@ -745,15 +744,11 @@ static int pass_filter(struct lip_model *model)
         }
 
         /* RCMC */
-        if (model->rcmc) {
-            struct lip_bin_geometry geometry;
-
-            lip_phase_bin(job, bin, &geometry);
-            if (lip_rcmc_line(&geometry, cells, column, shifted, column_f64,
-                              shifted_f64)) {
-                model->status.shift_saturated = 1;
-                model->status.shift_saturated_lines++;
-            }
+        lip_phase_bin(job, bin, &geometry);
+        if (lip_rcmc_line(&geometry, cells, column, shifted, column_f64,
+                          shifted_f64)) {
+            model->status.shift_saturated = 1;
+            model->status.shift_saturated_lines++;
         }
 
         /*
@@ -762,12 +757,12 @@ static int pass_filter(struct lip_model *model)
          */
         result = lip_phase_filter_bin(job, model->azimuth_window,
                                       model->azimuth_window_f64, bin, cells,
-                                      line, line_f64, &filter_saturated);
+                                      shifted, shifted_f64, &filter_saturated);
         for (r = 0; r < cells; r++) {
-            work[2 * ((size_t)r * pulses + bin)] = line[2 * r];
-            work[2 * ((size_t)r * pulses + bin) + 1] = line[2 * r + 1];
-            work_line_f64(model, r)[2 * bin] = line_f64[2 * r];
-            work_line_f64(model, r)[2 * bin + 1] = line_f64[2 * r + 1];
+            work[2 * ((size_t)r * pulses + bin)] = shifted[2 * r];
+            work[2 * ((size_t)r * pulses + bin) + 1] = shifted[2 * r + 1];
+            work_line_f64(model, r)[2 * bin] = shifted_f64[2 * r];
+            work_line_f64(model, r)[2 * bin + 1] = shifted_f64[2 * r + 1];
         }
     }
 

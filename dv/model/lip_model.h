@@ -168,13 +168,6 @@ struct lip_model {
     struct lip_model_status status;
     int last_pass;
 
-    /*
-     * Pass C runs RCMC ahead of the azimuth filter when set. Init clears it
-     * to match a chip without lip_rcmc in pass C, and then SHIFT_SAT stays
-     * clear as well.
-     */
-    int rcmc;
-
     /* On-chip state, bit-true */
     uint32_t *spectrum;
     uint32_t *azimuth_window;

@@ -22,19 +22,17 @@ struct check_scene {
     int log2_np;
     unsigned aperture;
     int target_count;
-    int rcmc;
 };
 
 /*
- * The L-band pair migrates by up to 7.6 cells inside the window band and is
- * run without and with RCMC. Its second target sits three cells from the end
- * of the line, so its interpolation windows run off the end.
+ * The L-band pair migrates by up to 7.6 cells inside the window band. Its
+ * second target sits three cells from the end of the line, so its
+ * interpolation windows run off the end.
  */
 static const struct check_scene scenes[] = {
-    {"rectangular", 0, 0, 0.031, 100e3, 0.0, 100e6, 8, 96, 1, 0},
-    {"taylor", 1, 1, 0.0086, 100e3, 1.45, 100e6, 8, 96, 1, 0},
-    {"migration", 0, 1, 0.24, 70e3, 0.0, 200e6, 10, 496, 2, 0},
-    {"rcmc", 0, 1, 0.24, 70e3, 0.0, 200e6, 10, 496, 2, 1},
+    {"rectangular", 0, 0, 0.031, 100e3, 0.0, 100e6, 8, 96, 1},
+    {"taylor", 1, 1, 0.0086, 100e3, 1.45, 100e6, 8, 96, 1},
+    {"migration", 0, 1, 0.24, 70e3, 0.0, 200e6, 10, 496, 2},
 };
 
 static int write_file(const char *directory, const char *name,
@@ -192,7 +190,6 @@ static int run_scene(const struct check_scene *scene, const char *root)
     image = malloc(image_bytes);
     if (lip_model_init(&model, &job, &channel, &memory))
         return 1;
-    model.rcmc = scene->rcmc;
     result |= lip_model_run_pass(&model, LIP_PASS_R);
     result |= lip_model_run_pass(&model, LIP_PASS_A);
     result |= write_file(directory, "range_f64.bin", lip_model_work_f64(&model),
@@ -264,8 +261,8 @@ static int run_scene(const struct check_scene *scene, const char *root)
             cells, pulses, chirp, valid, samples);
     fprintf(info, "replica %d\nazimuth_start %u\nslot_bad %u\n", job.replica,
             job.azimuth_start, model.status.slot_bad_count);
-    fprintf(info, "rcmc %d\nshift_saturated %d\nshift_saturated_lines %u\n",
-            model.rcmc, model.status.shift_saturated,
+    fprintf(info, "shift_saturated %d\nshift_saturated_lines %u\n",
+            model.status.shift_saturated,
             model.status.shift_saturated_lines);
     for (i = 0; i < LIP_GEO_WORDS; i++)
         fprintf(info, "geo%u %u\n", i, job.geo[i]);

@@ -856,17 +856,58 @@ static void test_rcmc_random(void)
                clipped_cells);
 }
 
-/* Small random job through passes R to C, with RCMC on or off */
+/* Small random job through passes R to B, then pass C */
 struct rcmc_run {
     struct lip_sparse_memory *sparse;
     struct lip_memory memory;
     struct lip_channel channel;
     struct lip_job job;
     struct lip_model model;
+
+    /* Pass C with the azimuth filter alone, from the pass B work buffer */
+    double *filter_only;
 };
 
-static int rcmc_run_start(struct rcmc_run *run, uint32_t beta, uint64_t cell0,
-                          int rcmc)
+/*
+ * The azimuth filter alone on the pass B result, so a test can tell what
+ * RCMC did to pass C. Work doubles hold binary32 values, so the words come
+ * back exactly.
+ */
+static void rcmc_run_filter_only(struct rcmc_run *run)
+{
+    unsigned cells = lip_job_valid_cells(&run->job);
+    unsigned pulses = lip_job_pulses(&run->job);
+    size_t samples = (size_t)cells * pulses;
+    double *work = malloc(2 * samples * sizeof *work);
+    uint32_t *column = malloc((size_t)2 * cells * sizeof *column);
+    double *column_f64 = malloc((size_t)2 * cells * sizeof *column_f64);
+    unsigned bin, r, part;
+    int saturated = 0;
+
+    run->filter_only = malloc(2 * samples * sizeof *run->filter_only);
+    lip_model_read_work(&run->model, &run->memory, work);
+    for (bin = 0; bin < pulses; bin++) {
+        for (r = 0; r < cells; r++)
+            for (part = 0; part < 2; part++) {
+                double value = work[2 * ((size_t)r * pulses + bin) + part];
+
+                column[2 * r + part] = lip_fp_from_double(value);
+                column_f64[2 * r + part] = value;
+            }
+        lip_phase_filter_bin(&run->job, run->model.azimuth_window,
+                             run->model.azimuth_window_f64, bin, cells, column,
+                             column_f64, &saturated);
+        for (r = 0; r < cells; r++)
+            for (part = 0; part < 2; part++)
+                run->filter_only[2 * ((size_t)r * pulses + bin) + part] =
+                    lip_fp_to_double(column[2 * r + part]);
+    }
+    free(work);
+    free(column);
+    free(column_f64);
+}
+
+static int rcmc_run_start(struct rcmc_run *run, uint32_t beta, uint64_t cell0)
 {
     unsigned cells = 256, pulses = 256, i;
     uint32_t *raw = malloc((size_t)cells * pulses * sizeof *raw);
@@ -913,11 +954,11 @@ static int rcmc_run_start(struct rcmc_run *run, uint32_t beta, uint64_t cell0,
 
     result |= lip_model_init(&run->model, &run->job, &run->channel,
                              &run->memory);
-    run->model.rcmc = rcmc;
     result |= lip_model_run_pass(&run->model, LIP_PASS_R);
     result |= lip_model_run_pass(&run->model, LIP_PASS_A);
     result |= lip_model_run_pass(&run->model, LIP_PASS_W);
     result |= lip_model_run_pass(&run->model, LIP_PASS_B);
+    rcmc_run_filter_only(run);
     result |= lip_model_run_pass(&run->model, LIP_PASS_C);
     return result;
 }
@@ -926,6 +967,23 @@ static void rcmc_run_free(struct rcmc_run *run)
 {
     lip_model_free(&run->model);
     lip_sparse_memory_free(run->sparse);
+    free(run->filter_only);
+}
+
+/* Pass C words that differ from the azimuth filter alone */
+static size_t rcmc_run_changed(const struct rcmc_run *run)
+{
+    size_t samples = (size_t)lip_job_valid_cells(&run->job) *
+                     lip_job_pulses(&run->job);
+    double *work = malloc(2 * samples * sizeof *work);
+    size_t i, changed = 0;
+
+    lip_model_read_work(&run->model, &run->memory, work);
+    for (i = 0; i < 2 * samples; i++)
+        changed += lip_fp_from_double(work[i]) !=
+                   lip_fp_from_double(run->filter_only[i]);
+    free(work);
+    return changed;
 }
 
 static double rcmc_run_sqnr(const struct rcmc_run *run)
@@ -968,49 +1026,43 @@ static unsigned saturated_bins(const struct lip_job *job, unsigned *close)
 
 static void test_rcmc_pass(void)
 {
-    struct rcmc_run off, on;
-    struct lip_mismatch mismatch;
+    struct rcmc_run run;
     unsigned expected, close;
-    uint64_t found;
+    size_t changed;
     double sqnr;
     int result;
 
-    /* No migration: RCMC is a plain copy, so both images agree bit for bit */
-    result = rcmc_run_start(&off, 0, 0, 0);
-    result |= rcmc_run_start(&on, 0, 0, 1);
-    check_true("zero-shift jobs run", result == 0, result);
-    found = lip_model_compare_pass(&on.model, LIP_PASS_C, &off.memory,
-                                   &mismatch);
-    check_true("zero-shift RCMC leaves pass C unchanged", found == 0,
-               (double)found);
-    rcmc_run_free(&on);
-    rcmc_run_free(&off);
+    /* No migration: RCMC is a plain copy ahead of the filter */
+    result = rcmc_run_start(&run, 0, 0);
+    check_true("zero-shift job runs", result == 0, result);
+    changed = rcmc_run_changed(&run);
+    check_true("zero-shift RCMC leaves pass C to the filter", changed == 0,
+               (double)changed);
+    check_true("zero-shift SHIFT_SAT clear",
+               run.model.status.shift_saturated == 0 &&
+                   run.model.status.shift_saturated_lines == 0,
+               run.model.status.shift_saturated);
+    rcmc_run_free(&run);
 
     /* beta = 1/4 and R_0 = 10,000 cells push the outer bins past 64 cells */
-    result = rcmc_run_start(&off, 0x40000000u, 10000ull << 32, 0);
-    result |= rcmc_run_start(&on, 0x40000000u, 10000ull << 32, 1);
-    check_true("migrating jobs run", result == 0, result);
-    expected = saturated_bins(&on.job, &close);
+    result = rcmc_run_start(&run, 0x40000000u, 10000ull << 32);
+    check_true("migrating job runs", result == 0, result);
+    expected = saturated_bins(&run.job, &close);
     check_true("saturation bins clear of the limit", close == 0, close);
     printf("pass C: %u of %u lines saturated\n", expected,
-           lip_job_pulses(&on.job));
+           lip_job_pulses(&run.job));
     check_true("saturated lines counted",
-               on.model.status.shift_saturated_lines == expected &&
+               run.model.status.shift_saturated_lines == expected &&
                    expected > 0,
-               on.model.status.shift_saturated_lines);
-    check_true("SHIFT_SAT set with RCMC", on.model.status.shift_saturated == 1,
-               on.model.status.shift_saturated);
-    check_true("SHIFT_SAT clear without RCMC",
-               off.model.status.shift_saturated == 0 &&
-                   off.model.status.shift_saturated_lines == 0,
-               off.model.status.shift_saturated);
-    found = lip_model_compare_pass(&on.model, LIP_PASS_C, &off.memory,
-                                   &mismatch);
-    check_true("RCMC changes a migrating pass C", found > 0, (double)found);
-    sqnr = rcmc_run_sqnr(&on);
+               run.model.status.shift_saturated_lines);
+    check_true("SHIFT_SAT set", run.model.status.shift_saturated == 1,
+               run.model.status.shift_saturated);
+    changed = rcmc_run_changed(&run);
+    check_true("RCMC changes a migrating pass C", changed > 0,
+               (double)changed);
+    sqnr = rcmc_run_sqnr(&run);
     check_true("pass C with RCMC bit-true against float64", sqnr > 110.0, sqnr);
-    rcmc_run_free(&on);
-    rcmc_run_free(&off);
+    rcmc_run_free(&run);
 }
 
 /* Hand-worked packet sequence on a ring of 8 slots of 256 cells */
