@@ -167,7 +167,7 @@ module lip_top
 
   // Migration correction, RD build only. Without it the unit reports idle
   // and its streams stay quiet.
-  if (BUILD == BUILD_RD) begin : g_rcmc
+  if (BUILD == BUILD_RD) begin : g_rd
     lip_rcmc #(
         .LOG2_N(LOG2_N)
     ) u_rcmc (
@@ -180,7 +180,7 @@ module lip_top
         .shift(shift_bus),
         .evt(evt)
     );
-  end else begin : g_no_rcmc
+  end else begin : g_cs
     assign pass_bus.busy[UNIT_RCMC] = 1'b0;
     assign evt.shift_sat = 1'b0;
     assign rcmc_in.ready = 1'b0;
