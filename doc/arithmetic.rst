@@ -409,7 +409,12 @@ the input position r + sh_k(r). The integer part ``sh >> 64`` is the cell
 offset, and the top six fraction bits ``(sh >> 58) & 63`` select one of the
 64 interpolation phases, so the phase is truncated. A shift of 64 cells or
 more is taken as exactly 64 (offset 64, phase 0), and a shift above 64 sets
-the job's SHIFT_SAT status.
+the job's SHIFT_SAT status. S is never negative, and neither is the shift, so
+only this upper limit applies.
+
+For example, with x = 0.25 (beta * nu = 1/2) D is about 0.866 and S about
+0.1547, so a line with CELL0 = 300 cells starts at H0 of about 46.4 cells and
+saturates from r of about 114 on.
 
 The float64 path of the model takes the offset and phase index from these
 integers, because a discrete phase choice cannot be compared across

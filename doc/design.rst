@@ -39,8 +39,8 @@ Units
    * - ``lip_dce``
      - lag-one azimuth correlation of the raw data during pass A
    * - ``lip_rcmc``
-     - 8-tap interpolation along range for migration correction; built and
-       tested as a unit, not yet placed in the pass C chain
+     - 8-tap interpolation along range for migration correction in pass C,
+       RD build only
 
 Pass control
 ------------
@@ -95,7 +95,7 @@ until ready.
      - lane 0 to FFT0, lane 1 to FFT1, both back to ct as two lanes
    * - C
      - groups of four Doppler-bin lines, see below
-     - ct to spmul, spmul to ct
+     - ct to rcmc, rcmc to spmul, spmul to ct
    * - D
      - as B
      - lane 0 to FFT0 (inverse), lane 1 to FFT1 (inverse), both to out
@@ -114,7 +114,9 @@ pass C has the same order.
 
 ``lip_phgen`` delivers pass C phasors on ``lip_phasor_if`` in the same order
 as the data, with the window table index of each beat's bin, and ``lip_spmul``
-joins the two streams beat by beat.
+joins the two streams beat by beat. It also sends ``lip_rcmc`` one shift word
+per line on ``lip_shift_if``, with the line's tag, in line order, as the
+RCMC unit note describes.
 
 Memory sources
 --------------
