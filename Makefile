@@ -32,15 +32,16 @@ KNOWN_FAILING :=
 
 test: $(UNIT_TESTS) $(filter-out $(KNOWN_FAILING),$(TOP_TESTS)) known-failing
 
+# One sub-make per known-failing test, so they run in parallel as well
 .PHONY: known-failing
-known-failing: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
-	@for name in $(KNOWN_FAILING); do \
-	  if $(MAKE) --no-print-directory $$name; then \
-	    echo "$$name: listed as a known issue but passes"; \
-	  else \
-	    echo "$$name: fails, listed as a known issue"; \
-	  fi; \
-	done
+known-failing: $(addprefix known-,$(KNOWN_FAILING))
+
+known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
+	@if $(MAKE) --no-print-directory $*; then \
+	  echo "$*: listed as a known issue but passes"; \
+	else \
+	  echo "$*: fails, listed as a known issue"; \
+	fi
 
 clean:
 	rm -rf $(BUILD_DIR)

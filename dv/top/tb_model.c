@@ -9,6 +9,7 @@
 #include "lip_measure.h"
 #include "lip_model.h"
 #include "lip_scene.h"
+#include "tb_scene.h"
 #include "tb_top.h"
 
 static struct lip_geometry geometry;
@@ -20,6 +21,10 @@ static struct lip_sparse_memory *sparse;
 static struct lip_memory model_memory;
 
 static uint32_t *scene[2];
+static int scene_variant;
+static int scene_full_window;
+static double target_pulse;
+static struct tb_shifts shifts;
 
 static struct {
     int valid;
@@ -47,20 +52,10 @@ static void write_both(uint64_t address, uint32_t value)
     lip_memory_write_word(&model_memory, address, value);
 }
 
-static void default_geometry(void)
+/* Scene variant of the next setup, from enum tb_scene_variant */
+void tb_chain_variant(int variant)
 {
-    memset(&geometry, 0, sizeof geometry);
-    geometry.wavelength = 0.031;
-    geometry.velocity = 7500.0;
-    geometry.prf = 1500.0;
-    geometry.sample_rate = 100e6;
-    geometry.chirp_rate = 1.25e14;
-    geometry.pulse_length = 0.64e-6;
-    geometry.range_first = 600e3;
-    geometry.doppler_centroid = 0.0;
-
-    /* 16 m antenna, so a Doppler band of 2V/L = 937.5 Hz */
-    geometry.beamwidth = geometry.wavelength / 16.0;
+    scene_variant = variant;
 }
 
 /* Doppler band of a target as a fraction of the PRF */
@@ -87,9 +82,11 @@ static unsigned aperture_pulses(unsigned cells)
 static void azimuth_window_words(unsigned pulses, uint32_t *words)
 {
     unsigned band = (unsigned)floor(doppler_fraction() * pulses + 0.5);
-    unsigned first = pulses / 2 - band / 2;
-    unsigned i;
+    unsigned first, i;
 
+    if (scene_full_window || band > pulses)
+        band = pulses;
+    first = pulses / 2 - band / 2;
     for (i = 0; i < pulses; i++)
         words[i] = 0;
     lip_window_taylor(band, -35.0, 5, &words[first]);
@@ -106,8 +103,9 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
                    long long status_base, long long work_base,
                    long long out_base, long long table_base, int seed)
 {
-    struct lip_target targets[2];
+    struct lip_target targets[TB_SCENE_TARGETS_MAX];
     unsigned cells, pulses, chirp, i;
+    int target_count;
     uint32_t *window, *replica, *azimuth_window;
     double *echo;
 
@@ -118,7 +116,8 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
         lip_sparse_memory_free(sparse);
     sparse = lip_sparse_memory_new();
     model_memory = lip_sparse_memory_port(sparse);
-    default_geometry();
+    tb_scene_geometry(scene_variant, (unsigned)log2_np, &geometry);
+    scene_full_window = tb_scene_full_window(scene_variant, kind);
 
     memset(&job, 0, sizeof job);
     memset(&channel, 0, sizeof channel);
@@ -158,16 +157,12 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
     scene_cells[channel_no] = cells;
     scene_pulses[channel_no] = pulses;
     if (kind == 0) {
-        double spacing = lip_geometry_cell_spacing(&geometry);
-
-        targets[0].range = geometry.range_first + (cells / 4) * spacing;
-        targets[0].pulse = pulses / 2;
-        targets[0].amplitude = 1.0;
-        targets[1].range = geometry.range_first + (cells / 2 + 17) * spacing;
-        targets[1].pulse = pulses / 4 + 0.5;
-        targets[1].amplitude = 0.5;
+        target_count = tb_scene_targets(scene_variant, &geometry, cells,
+                                        lip_job_valid_cells(&job), pulses,
+                                        targets);
+        target_pulse = targets[0].pulse;
         echo = malloc((size_t)2 * cells * pulses * sizeof *echo);
-        lip_scene_echo(&geometry, targets, 2, cells, pulses, echo);
+        lip_scene_echo(&geometry, targets, target_count, cells, pulses, echo);
         lip_scene_quantize(echo, 8000.0, (size_t)cells * pulses,
                            scene[channel_no]);
         free(echo);
@@ -192,6 +187,7 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
         write_both(job.rtable_base + 4 * i, replica[i]);
     for (i = 0; i < pulses; i++)
         write_both(job.atable_base + 4 * i, azimuth_window[i]);
+    tb_scene_shifts(&job, azimuth_window, &shifts);
     free(window);
     free(replica);
     free(azimuth_window);
@@ -223,6 +219,17 @@ long long tb_chain_get(const char *name)
         return (long long)job.dce_base;
     if (!strcmp(name, "replica"))
         return job.replica;
+    if (!strcmp(name, "target_cell"))
+        return lip_job_range_cells(&job) / 4;
+    if (!strcmp(name, "target_sample")) {
+        long pulses = (long)lip_job_pulses(&job);
+
+        return (((long)target_pulse - (long)job.azimuth_start) % pulses +
+                pulses) %
+               pulses;
+    }
+    if (!strcmp(name, "shift_saturated"))
+        return model_ready ? model.status.shift_saturated : -1;
     if (!strncmp(name, "geo", 3))
         return job.geo[atoi(name + 3) & (LIP_GEO_WORDS - 1)];
     fprintf(stderr, "tb_chain_get: unknown field %s\n", name);
@@ -294,8 +301,14 @@ int tb_chain_measure(int point)
     figures.valid = 1;
     printf("SQNR against float64: %.2f dB\n", figures.sqnr);
     if (point) {
+        long pulses = (long)lip_job_pulses(&job);
+
         cell_guess = lip_job_range_cells(&job) / 4;
-        sample_guess = lip_job_pulses(&job) / 2 - job.azimuth_start;
+        sample_guess = (unsigned)((((long)target_pulse -
+                                    (long)job.azimuth_start) %
+                                       pulses +
+                                   pulses) %
+                                  pulses);
         if (lip_measure_point(image, cells, samples, cell_guess, sample_guess,
                               16, &figures.seen) ||
             lip_measure_point(reference, cells, samples, cell_guess,
@@ -364,5 +377,35 @@ double tb_chain_figure(const char *name)
         return cut->pslr_db;
     if (length == 4 && !strncmp(name, "islr", 4))
         return cut->islr_db;
+    return NAN;
+}
+
+/*
+ * Prints the RCMC shifts of the job and returns one of them by name:
+ * "largest" and "in_band" in cells, "start" and "end" as the output cells
+ * whose taps run off that end of their line, "saturated" as lines.
+ */
+double tb_chain_shifts(const char *name)
+{
+    if (!model_ready)
+        return NAN;
+    if (!strcmp(name, "report")) {
+        printf("RCMC shift: largest %.2f cells, %.2f cells inside the window "
+               "band, %ld cells off the line start, %ld off its end, %ld "
+               "lines saturated\n",
+               shifts.largest, shifts.in_band, shifts.start_cells,
+               shifts.end_cells, shifts.saturated_lines);
+        return shifts.largest;
+    }
+    if (!strcmp(name, "largest"))
+        return shifts.largest;
+    if (!strcmp(name, "in_band"))
+        return shifts.in_band;
+    if (!strcmp(name, "start"))
+        return (double)shifts.start_cells;
+    if (!strcmp(name, "end"))
+        return (double)shifts.end_cells;
+    if (!strcmp(name, "saturated"))
+        return (double)shifts.saturated_lines;
     return NAN;
 }

@@ -64,6 +64,8 @@ package tb_pkg;
   import "DPI-C" function int tb_chain_slot_bad();
   import "DPI-C" function int tb_chain_measure(input int point);
   import "DPI-C" function real tb_chain_figure(input string name);
+  import "DPI-C" function void tb_chain_variant(input int variant);
+  import "DPI-C" function real tb_chain_shifts(input string name);
 
   // Pattern sample of pulse count and index, different per channel
   function automatic logic [31:0] pattern_sample(int channel, logic [31:0] count, int index);

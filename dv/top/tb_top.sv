@@ -248,6 +248,7 @@ module tb_top;
     `include "test_chain.svh"
     `include "test_queue.svh"
     `include "test_reset.svh"
+    `include "test_rcmc.svh"
   endclass
 
   tb_bench bench;
@@ -309,9 +310,12 @@ module tb_top;
       "ingest": bench.test_ingest();
       "chain": bench.test_chain(0, 10, 0);
       "preload": bench.test_chain(1, 9, 1);
-      "point2k": bench.test_chain(0, 11, 1);
+      "point2k": bench.test_point_rate();
       "random2k": bench.test_chain(1, 11, 1);
-      "rate": bench.test_rate();
+      "edge": bench.test_rcmc_edge();
+      "centroid-high": bench.test_centroid(2);
+      "centroid-low": bench.test_centroid(3);
+      "saturate": bench.test_shift_saturation();
       "queue": bench.test_queue();
       "reset": bench.test_reset();
       default: bench.check(0, $sformatf("unknown test %s", test_name));

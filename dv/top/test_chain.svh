@@ -124,7 +124,7 @@ task memory_timing_default();
 endtask
 
 // With STEP set, memory is compared with the model at every pass boundary
-task test_chain(int kind, int log2_size, bit preload);
+task test_chain(int kind, int log2_size, bit preload, int variant = 0);
   tb_job job;
   tb_record_t record;
   logic [31:0] status;
@@ -143,6 +143,7 @@ task test_chain(int kind, int log2_size, bit preload);
   set_watchdog(64 * (longint'(1) << (2 * log2_size)) + 2_000_000);
   memory_timing_default();
   reset_all(8);
+  tb_chain_variant(variant);
   if (tb_chain_setup(
           kind,
           0,
@@ -160,6 +161,7 @@ task test_chain(int kind, int log2_size, bit preload);
       ) != 0)
     check(0, "model setup failed");
   job = chain_job(0, log2_size, p0);
+  void'(tb_chain_shifts("report"));
   chain_ingest(log2_size, p0, preload);
 
   reg_write("CTRL", put("CTRL.STEP", 1));
@@ -202,80 +204,9 @@ task test_chain(int kind, int log2_size, bit preload);
   end
   pop_record(record);
   check_equal(record.tag, job.tag, "record tag");
-  check_equal(record.status, 0, "record status");
+  check_equal(record.status, put("DONE_STATUS.SHIFT_SAT", 32'(tb_chain_get("shift_saturated"))),
+              "record status against the model");
   check_equal(record.slot_bad, tb_chain_slot_bad(), "DONE_SLOT_BAD against the model");
   check(tb_chain_measure(kind == 0) == 0, "image measures");
   check_figures(kind == 0);
-endtask
-
-// Cycles per pixel from the first pass start to the completion interrupt
-task test_rate();
-  tb_job job;
-  tb_record_t record;
-  logic [31:0] status;
-  logic [31:0] p0;
-  int slot;
-  int log2_size;
-  longint start;
-  longint cycles;
-  real cycles_per_pixel;
-
-  log2_size = 9;
-  void'($value$plusargs("size=%d", log2_size));
-  set_watchdog(16 * (longint'(1) << (2 * log2_size)) + 2_000_000);
-  p0 = 32'h0000_0400;
-  memory_timing_default();
-  reset_all(8);
-  if (tb_chain_setup(
-          1,
-          0,
-          0,
-          log2_size,
-          log2_size,
-          log2_size + 1,
-          p0,
-          RING0,
-          STATUS0,
-          WORK,
-          OUTPUT,
-          TABLES,
-          seed
-      ) != 0)
-    check(0, "model setup failed");
-  job = chain_job(0, log2_size, p0);
-  chain_ingest(log2_size, p0, 1);
-  reg_write("IRQ_ENABLE", put("IRQ_STATUS.JOB_DONE", 1) | put("IRQ_STATUS.JOB_ERROR", 1));
-  submit_expect(job, 0, slot);
-
-  do begin
-    reg_read("STATUS", status);
-  end while (get(
-      "STATUS.PASS", status
-  ) == 0 && get(
-      "STATUS.DONE_COUNT", status
-  ) == 0 && cycle < watchdog_limit);
-  start = cycle - 2;
-  while (!irq && cycle < watchdog_limit) @(posedge clk);
-  cycles = cycle - start;
-  cycles_per_pixel = real'(cycles) / real'(longint'(1) << (2 * log2_size));
-  $display("%s: %0d x %0d RD job in %0d cycles, %.3f cycles per pixel", test_name, 1 << log2_size,
-           1 << log2_size, cycles, cycles_per_pixel);
-  check(irq && cycles_per_pixel <= CyclesPerPixelMax, $sformatf(
-        "%.3f cycles per pixel on %0d x %0d, limit %.1f",
-        cycles_per_pixel,
-        1 << log2_size,
-        1 << log2_size,
-        CyclesPerPixelMax
-        ));
-  reg_read("IRQ_STATUS", status);
-  check_equal(get("IRQ_STATUS.JOB_DONE", status), 1, "JOB_DONE raised");
-  pop_record(record);
-  check_equal(record.status, 0, "record status");
-
-  // Output against the model after all passes
-  for (int i = 0; i < 6; i++) begin
-    longint result;
-    result = tb_chain_pass(rd_program[i], i == 5);
-    check(result == 0, $sformatf("model pass %s: %0d", pass_names[rd_program[i]], result));
-  end
 endtask

@@ -2,7 +2,7 @@
 TB_BUILD := $(BUILD_DIR)/tb
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_SV := $(addprefix dv/top/,tb_pkg.sv tb_apb.sv tb_axi_mem.sv tb_digitizer.sv tb_top.sv)
-TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c)
+TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_scene.c)
 TB_MODEL_C := $(filter-out %_test.c %_check.c,$(wildcard dv/model/*.c))
 TB_LIB := $(TB_BUILD)/libtb.a
 TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) \
@@ -20,9 +20,11 @@ $(TB_LIB): $(TB_C) $(TB_MODEL_C) $(wildcard dv/top/*.h dv/model/*.h sw/*.h)
 		$(TB_CC) $(TB_CFLAGS) -c $(addprefix $(ROOT)/,$(TB_C) $(TB_MODEL_C))
 	ar rcs $@ $(TB_BUILD)/c/*.o
 
-# The acceptance runs (point2k, random2k and rate) are 2,048 x 2,048, about
-# eleven million cycles each, so they run in parallel under make -j.
-TB_RATE_ARGS := +size=11
+# The acceptance runs are 2,048 x 2,048, about eleven million cycles each, so
+# they run in parallel under make -j. The point scene is timed and measured in
+# one run, whose log test-top-point2k and test-top-rate both read. The log is
+# remade whenever the testbench binary changes.
+TB_POINT_LOG := $(TB_BUILD)/point2k.log
 
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
@@ -42,11 +44,32 @@ $(eval $(call TB_TEST,regs,11))
 $(eval $(call TB_TEST,ingest,12))
 $(eval $(call TB_TEST,chain,13))
 $(eval $(call TB_TEST,preload,14))
-$(eval $(call TB_TEST,rate,15,$(TB_RATE_ARGS)))
-$(eval $(call TB_TEST,point2k,18))
 $(eval $(call TB_TEST,random2k,19))
 $(eval $(call TB_TEST,queue,16))
 $(eval $(call TB_TEST,reset,17))
+$(eval $(call TB_TEST,edge,20))
+$(eval $(call TB_TEST,centroid-high,21))
+$(eval $(call TB_TEST,centroid-low,22))
+$(eval $(call TB_TEST,saturate,23))
+
+# The simulation never fails this rule, so both readers get to judge its log
+$(TB_POINT_LOG): $(TB_BIN)
+	cd $(TB_BUILD) && rm -f point2k.log point2k.rc && \
+		{ $(TB_BIN) $(SIM_ARGS) +verilator+seed+18 +test=point2k +seed=18 > point2k.log 2>&1; \
+		echo $$? > point2k.rc; }
+
+.PHONY: test-top-point2k test-top-rate
+TOP_TESTS += test-top-point2k test-top-rate
+test-top-point2k: $(TB_POINT_LOG)
+	@grep -v "^rate:" $<
+	@test "$$(cat $(TB_BUILD)/point2k.rc)" = 0 && grep -q "^point2k: [1-9][0-9]* passed, 0 failed" $<
+
+test-top-rate: $(TB_POINT_LOG)
+	@grep -E "^rate:|cycles/s" $<
+	@grep -q "^rate: [1-9][0-9]* passed, 0 failed" $<
+
+# Known-failing targets run in sub-makes, which must not start the shared run twice
+known-failing: $(TB_POINT_LOG)
 
 .PHONY: tb
 tb: $(TB_BIN)
