@@ -65,15 +65,18 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - critical
      - Shift state carries 64 fraction bits, and the float64 path takes the
        cell offset and phase index from the fixed-point geometry.
-     - ``test-phgen`` for the geometry, ``test-rcmc`` and ``test-model`` for
-       the interpolation; ``lip_rcmc`` is not yet in the pass C chain
+     - ``test-phgen`` (every shift word against the geometry),
+       ``test-rcmc`` and ``test-model`` for the interpolation,
+       ``test-top-chain`` and ``test-top-preload`` (pass C bit-exact with
+       RCMC)
    * - DR7
      - Phase second differences on a 2^-32 grid grow an n^2 phase error
        along a line.
      - critical
      - All recurrence state carries 64 fraction bits and is truncated to 32
        only at the sincos input.
-     - ``test-phgen`` (16,384-cell line), ``test-top-chain``
+     - ``test-phgen`` (16,384-cell line, shift words with 64 fraction
+       bits), ``test-top-chain``
    * - DR8
      - The CS range phase runs over FFT bins in natural order, so one
        recurrence gives the upper half of the bins positive frequencies and

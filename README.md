@@ -17,7 +17,8 @@ over one AXI4 port, and firmware drives it through APB registers.
                              │          ▼  │     │
                              │       lip_route ──┼── lip_fft x2
                              │          │        ├── lip_spmul
-                             │          │        └── lip_phgen
+                             │          │        ├── lip_phgen
+                             │          │        └── lip_rcmc (RD)
                              ├── lip_out ◄┘
                              └── lip_dce ◄── raw tap of lip_ct
 ```
@@ -47,6 +48,10 @@ is `sw/lip_regs.h`.
   within 1 ulp, or a loaded replica, times a firmware window. Per-bin geometry
   engine (Doppler centroid with ambiguity number, 1 - D formed as x/(1 + D))
   and the range-dependent azimuth matched filter in pass C.
+- Range cell migration correction in pass C of the RD build: 8-tap, 64-phase
+  interpolation along range at two samples per cycle on four interleaved
+  lines, with the per-line shift from the geometry engines, shifts up to 64
+  cells and saturation reported in job status.
 - Corner turn with a four-line write-combining buffer and at least 128 reads
   in flight, and in-place passes B and C.
 - SLC output with the azimuth trim window set by `AZ_START`.
@@ -130,10 +135,6 @@ is waived as equivalent after reset, with the reason in
 
 - The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
   with an error. The design-review cases DR8, DR9 and R2 belong to it.
-- `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
-  RCMC behind a switch, but the unit is not yet in the pass C chain and
-  `lip_phgen` has no port for the per-line shift. RD images are therefore
-  formed without range cell migration correction.
 - Detected power and multilook output formats are not built. SUBMIT rejects
   them with BAD_FORMAT.
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
