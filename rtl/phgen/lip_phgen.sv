@@ -3,7 +3,8 @@
 // replica), then pads the line with zeros to N_r. In pass C four geometry
 // engines prepare the next group of Doppler bins while the current group
 // streams, and two phase recurrences per beat feed two sincos lanes in the
-// data's group order. Beats enter the pipeline only with room in the FIFO.
+// data's group order, while lip_phgen_shift sends each line's RCMC shift
+// ahead of it. Beats enter the pipeline only with room in the FIFO.
 module lip_phgen
   import lip_pkg::*;
 #(

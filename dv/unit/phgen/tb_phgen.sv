@@ -160,6 +160,8 @@ module tb_phgen;
     return cfg;
   endfunction
 
+  int slopes_saturated = 0;
+
   task automatic test_geometry(geometry_t cfg, int bin_step, output int max_cycles);
     int bin_count = 1 << cfg.log2_np;
     max_cycles = 0;
@@ -185,6 +187,7 @@ module tb_phgen;
         cycles++;
       end while (!geo_done && cycles < 1000);
       if (cycles > max_cycles) max_cycles = cycles;
+      if (shift_slope == 64'hFFFF_FFFF_FFFF_FFFF) slopes_saturated++;
       check(
           geo_done && geo_win_idx == index_t'(win_idx) && geo_phase_start == phase_start &&
                 geo_phase_slope == phase_slope && geo_shift_start == {shift_high, shift_low} &&
@@ -501,6 +504,12 @@ module tb_phgen;
     if (cycles > worst_cycles) worst_cycles = cycles;
     test_geometry(make_geometry(14, 0.45, 0.4, 1, 2.0e6, 12.5, 5.0e4), slow ? 1 : 61, cycles);
     if (cycles > worst_cycles) worst_cycles = cycles;
+    // Firmware breaks the limit on x for the top fifth of the band, so S saturates
+    slopes_saturated = 0;
+    test_geometry(make_geometry(8, 0.32, 0.4, 2, 1.2e8, 1500.0, 300.0), 1, cycles);
+    if (cycles > worst_cycles) worst_cycles = cycles;
+    $display("geometry: %0d of 256 bins with S saturated", slopes_saturated);
+    check(slopes_saturated > 0, "geometry: no bin reached the limit on S");
     $display("geometry: at most %0d cycles per bin", worst_cycles);
     check(worst_cycles <= 240, $sformatf("geometry engine takes %0d cycles", worst_cycles));
 
