@@ -103,6 +103,7 @@ simulation speeds are low.
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
+| `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited for a shift word, phasor beats per cycle | 0, 16,384 beats in 16,399 cycles | |
 | top tests | simulation speed | 22,000 to 37,000 cycles per second | |
 
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
@@ -112,7 +113,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | Target | Unit, size | Cells | Worst setup slack |
 | --- | --- | --- | --- |
 | `synth-fft` | `lip_fft`, LOG2_N = 10 | 212,421 | +1,134 ps |
-| `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 298,284 | +375.8 ps |
+| `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 306,958 | +370.6 ps |
 | `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
