@@ -17,7 +17,8 @@ over one AXI4 port, and firmware drives it through APB registers.
                              │          ▼  │     │
                              │       lip_route ──┼── lip_fft x2
                              │          │        ├── lip_spmul
-                             │          │        └── lip_phgen
+                             │          │        ├── lip_phgen
+                             │          │        └── lip_rcmc (RD)
                              ├── lip_out ◄┘
                              └── lip_dce ◄── raw tap of lip_ct
 ```
@@ -47,6 +48,10 @@ is `sw/lip_regs.h`.
   within 1 ulp, or a loaded replica, times a firmware window. Per-bin geometry
   engine (Doppler centroid with ambiguity number, 1 - D formed as x/(1 + D))
   and the range-dependent azimuth matched filter in pass C.
+- Range cell migration correction in pass C of the RD build: 8-tap, 64-phase
+  interpolation along range at two samples per cycle on four interleaved
+  lines, with the per-line shift from the geometry engines, shifts up to 64
+  cells and saturation reported in job status.
 - Corner turn with a four-line write-combining buffer and at least 128 reads
   in flight, and in-place passes B and C.
 - SLC output with the azimuth trim window set by `AZ_START`.
@@ -98,6 +103,7 @@ simulation speeds are low.
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
+| `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited for a shift word, phasor beats per cycle | 0, 16,384 beats in 16,399 cycles | |
 | top tests | simulation speed | 22,000 to 37,000 cycles per second | |
 
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
@@ -107,7 +113,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | Target | Unit, size | Cells | Worst setup slack |
 | --- | --- | --- | --- |
 | `synth-fft` | `lip_fft`, LOG2_N = 10 | 212,421 | +1,134 ps |
-| `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 298,284 | +375.8 ps |
+| `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 306,958 | +370.6 ps |
 | `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
@@ -130,10 +136,6 @@ is waived as equivalent after reset, with the reason in
 
 - The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
   with an error. The design-review cases DR8, DR9 and R2 belong to it.
-- `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
-  RCMC behind a switch, but the unit is not yet in the pass C chain and
-  `lip_phgen` has no port for the per-line shift. RD images are therefore
-  formed without range cell migration correction.
 - Detected power and multilook output formats are not built. SUBMIT rejects
   them with BAD_FORMAT.
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
