@@ -37,7 +37,7 @@ Units
    * - ``lip_out``
      - output formatting and writes
    * - ``lip_dce``
-     - lag-one azimuth correlation of the raw data during pass A
+     - lag-one azimuth correlation of the raw data during pass A or S1
    * - ``lip_rcmc``
      - 8-tap interpolation along range for migration correction; built and
        tested as a unit, not yet placed in the pass C chain
@@ -102,6 +102,34 @@ until ready.
 
 In pass A the write stream into ``lip_ct`` is one lane, one range line per
 pulse with N_r samples, of which ``lip_ct`` keeps the valid cells.
+
+Raw tap. ``lip_ct`` copies the raw int16 samples that the datapath takes in
+the raw pass onto ``lip_raw_if``, one cycle after they are taken, for
+``lip_dce``. The tap has no ready, and it carries exactly the samples of the
+segment, pulses P0 to P0 + N_p - 1.
+
+.. list-table:: Raw tap per raw pass
+   :header-rows: 1
+
+   * - Pass
+     - ``data``
+     - ``data_odd``
+     - Order
+     - ``last``
+   * - A
+     - cell r of the pulse
+     - unused
+     - range lines in pulse order, cells 0 to N_r - 1
+     - last cell of each pulse
+   * - S1
+     - cell 2cp
+     - cell 2cp + 1
+     - pairs of azimuth lines, cp from 0 to N_r/2 - 1, pulses in order
+     - pulse N_p - 1 of each cell pair
+
+``eop`` is set with the last beat of the pass. In S1 the lanes of a block
+that lie outside the segment (the first and last blocks when P0 is not a
+multiple of 4) are not tapped.
 
 Pass C group order. Group g covers Doppler bins 4g to 4g+3 over the valid
 range cells. Each beat carries two adjacent cells of one bin, lane 0 cell 2cp

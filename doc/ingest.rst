@@ -5,10 +5,12 @@ lip_ingest
 channel's raw ring, one slot per pulse count, followed by the slot's status
 words. The two channels are identical copies of ``lip_ingest_chan`` and share
 nothing. Each channel keeps up with one beat per cycle indefinitely, including
-the header beats, while memory answers with latency and backpressure. Only the
-RD ring layout is built. The CS gather buffer is later work.
+the header beats, while memory answers with latency and backpressure. The
+``BUILD`` parameter selects the ring layout. The RD build writes each pulse
+into its slot as it arrives, and the CS build gathers four pulses and writes
+the corner-turn layout (see CS build below).
 
-A channel is a chain of three blocks:
+In the RD build a channel is a chain of three blocks:
 
 .. list-table::
    :header-rows: 1
@@ -104,6 +106,113 @@ follows, and the testbench checks each one.
 * The configuration and the release point are registered on entry, so a
   header is checked against a release point up to two cycles old. This is
   safe because the release point only moves forward.
+
+CS build
+--------
+
+The CS build keeps ``lip_ingest_hdr`` and replaces the slot filler and the
+writer with three blocks. They write the ring in the CS layout of the
+interface specification, one group of four pulses at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Job
+   * - ``lip_ingest_gather``
+     - lane decisions, gap fills, overflow drops, padding, truncation,
+       counters, writes into the gather buffer, group hand-over
+   * - ``lip_ingest_buf``
+     - gather buffer, and the drain that reads a group out as block beats
+   * - ``lip_ingest_cs_wr``
+     - one single-beat AW per block, W in AW order, B tracking, status beats,
+       last finished count
+
+Gather buffer
+^^^^^^^^^^^^^
+
+The buffer has one lane per pulse of a group. Each lane is a one-port
+``lip_ram_sp`` of 2^(LOG2_N - 1) words of 64 bits, one word per cell pair, so
+at full size a channel holds 4 x 16,384 x 32 bits. A word is written when the
+odd cell of its pair arrives, or at the end of a pulse that stops on an even
+cell. The drain reads word cp of all four lanes in one cycle and builds block
+(cp, g) from them.
+
+Neither side needs the port often. The gather writes a lane at most every
+other cycle, and the drain reads at most every other cycle. When the two meet
+on one lane, the read takes the port and the write waits one cycle in a
+holding register, as in the write-combining buffer of the corner turn. An
+odd-length pulse whose last word would follow a write in the next cycle waits
+one cycle at its last sample, so writes never come back to back.
+
+The buffer holds only the sample data. Everything else about a lane lives in
+registers: whether it is written, whether it is a zero fill, its sample count
+and its flags. The drain forces a zero-filled lane to zero and every cell at
+or beyond a lane's sample count to zero, so fills and padding never touch the
+RAM. A fill costs one cycle and the room check in front of it.
+
+Groups
+^^^^^^
+
+The gather keeps one open group: its base count (the count with bits 1:0
+cleared) and the highest lane decided so far. A pulse or fill with count c goes
+to lane c mod 4. The open group is handed to the drain first when c is in
+another group, when its lane is not above the open lane, or when the pulse is
+a resynchronization. After the pulse, the group is handed over when the lane
+was 3, and also when it holds the last count of a pending job (the lane of
+that count is not above the open lane and its bits 31:2 match the base). The
+last case is checked only between pulses. ``ENABLE`` falling hands the group
+over once the cut pulse is finished.
+
+A received pulse on lane 3 is handed over at its header, before its samples.
+The drain then follows the pulse, reading cell pair cp once the gather has
+written cell pair cp + 1 or the pulse has ended. This gives the drain the
+whole next group (about 4 N_r cycles) to write N_r/2 beats, instead of the
+time of one pulse, so W backpressure is absorbed without stopping the stream.
+
+A hand-over waits until the drain has finished the group before. A write into
+the buffer of cell pair cp of the next group waits while the drain has not yet
+read cell pair cp, so the buffer acts as a FIFO per cell pair. At the peak of
+one sample per cycle the drain starts at the header of lane 3, and lane 0 of
+the next group reaches cell pair cp about N_r cycles later than lane 3 did, so
+it waits only when the drain has fallen that far behind.
+
+Drain and writes
+^^^^^^^^^^^^^^^^
+
+The drain walks cell pairs 0 to N_r/2 - 1 and issues a buffer read only when
+the beat FIFO has room for it, counting the reads in flight. Each beat leaves
+with its block address and the strobes of the written lanes. A group with no
+written lane skips the walk. After the last cell pair the group's record
+(counts, flags, written lanes and the highest count) goes to the writer.
+
+``lip_ingest_cs_wr`` issues an AW for every beat whose AW is at the head of its
+queue and sends W beats in AW order. A status beat is issued once the record
+at the head of the queue has its block beats answered, and it has priority
+over block beats. Up to 64 writes wait for their B responses, which covers 250
+cycles of latency at 0.25 beats per cycle. ``LAST_COUNT`` follows the status
+beat responses, and a record without a written lane finishes when it reaches
+the head with no status beat in flight.
+
+Rates
+^^^^^
+
+A group of four pulses of N_r samples takes 4 (N_r + 1) cycles at the peak
+and is written as N_r/2 beats, which is 1/8 beat and 1/8 AW per cycle per
+channel, and 0.25 for both channels. The drain can read one beat every other
+cycle, four times the average, so it catches up after W stalls. Between the
+lane-3 header and the lane-0 writes of the next group reaching cell pair cp,
+the drain has N_r + 1 cycles of lead at the peak, and the stream stops only
+when the writes of a group fall further behind than that.
+
+Pending jobs
+^^^^^^^^^^^^
+
+``lip_seq`` drives three arrays on ``lip_ingest_if`` for every queue slot:
+``pend_valid`` (the slot holds a job whose raw pass has not completed),
+``pend_channel`` and ``pend_last`` (P0 + N_p - 1). They come from registers,
+and each channel registers them again on entry. The RD build does not use
+them.
 
 Verification
 ------------

@@ -166,13 +166,105 @@ value. Firmware that must order a release against a pulse reads
 ``CHn_RELEASE`` back first, because a read that returns the new value means
 the check uses it too.
 
-The CS build, which is not built yet, keeps its ring in the corner-turn
-layout and gathers four pulses per channel before it writes each 32-byte
-block. Its write strobes cover only the pulses of the block that were
-accepted, so a dropped pulse never overwrites the samples of an unreleased
-pulse that shares its block. A partly gathered block is written out at a
-resynchronization and when the last pulse of a queued job's segment has been
-gathered.
+CS ring layout
+^^^^^^^^^^^^^^
+
+The CS build keeps the same slots, slot status records and release rules, but
+lays the ring out in the corner-turn order that pass S1 reads. With
+L = 2^``LOG2_SLOTS`` and s = c mod L, raw sample (cell r, count c) is at
+
+.. code-block:: text
+
+   CHn_RING_BASE + (r >> 1) * L * 8 + s * 8 + (r & 1) * 4
+
+The ring therefore takes N_r * L * 4 bytes, as in the RD build, and is made of
+32-byte blocks. Block (cp, g) is at ``CHn_RING_BASE + (cp * L/4 + g) * 32`` and
+holds cells 2cp and 2cp + 1 of slots 4g to 4g + 3, so the blocks of one cell
+pair follow each other along the pulses. Inside the block the sample of cell
+2cp + a and slot 4g + b is at byte (2b + a) * 4, which puts lane b of the
+block (one pulse) in bytes 8b to 8b + 7. ``LOG2_SLOTS`` must be at least 2.
+
+The four counts 4k to 4k + 3 (the same c >> 2) share every block of their
+slots, and we call them a group, with count c in lane b = c mod 4. Ingest
+gathers the pulses of a group on chip and then writes the group out: for
+every cell pair cp from 0 to N_r/2 - 1 in order, one single-beat burst
+(``awlen`` 0) to block (cp, g). The strobes of that beat cover the 8 bytes of
+every lane that is written (a received pulse or a zero fill). A lane whose
+pulse was dropped for overflow, and a lane the channel has not seen, have no
+strobe, so their bytes in memory keep whatever they held. A group write with
+no written lane sends nothing at all.
+
+After every block beat of a group write has its B response, the channel
+writes the status records of its written lanes in one beat at
+``CHn_STATUS_BASE + 4g * 8``, with the strobes on bytes 8b to 8b + 7 of each
+written lane. The records are those of the RD build (count in the low word,
+flags in the high word). WRITE_ERROR is set in every record of the group
+write when any of its block beats got SLVERR or DECERR.
+
+A group is normally written out once the pulse of lane 3 has been gathered
+(received, filled or dropped). It is written out early, with the lanes it has
+so far, in three cases:
+
+* before the pulse of a resynchronization is gathered;
+* when ``CHn_CTRL.ENABLE`` falls (after the cut pulse is finished);
+* when it holds the last pulse P0 + N_p - 1 of a queued or active job of the
+  channel whose raw pass has not completed.
+
+The lanes that arrive after an early write are gathered again and written by a
+second group write of the same blocks, whose strobes cover only the new lanes.
+When exactly the early write is made is free (a pulse that is already being
+gathered can join it), so a block may be written in one or two parts. The
+bytes and status records that end up in memory do not depend on the split,
+but an error response counts once per beat that gets it, and only the lanes
+of that part are marked.
+
+.. list-table:: CS events in the ring
+   :header-rows: 1
+
+   * - Event
+     - Lane bytes
+     - Status record
+   * - pulse received, N_r samples
+     - written
+     - count, flags 0
+   * - gap fill
+     - written, zero
+     - count, ZERO_FILLED
+   * - short pulse
+     - written, zero beyond the last sample
+     - count, PADDED
+   * - long pulse
+     - written, first N_r samples
+     - count, TRUNCATED
+   * - duplicate
+     - not part of any group
+     - unchanged
+   * - overflow drop
+     - no strobe, old bytes kept
+     - unchanged
+   * - write error on a block beat
+     - as written by memory
+     - count, WRITE_ERROR added
+   * - error on the status beat
+     - written
+     - whatever memory kept
+
+Every group write finishes in order. ``LAST_COUNT`` moves to the highest count
+of a group write (written or dropped lane) when its status beat has its B
+response, or, for a group write with no written lane, when every earlier
+group write has finished. The pulses of a group that is still being gathered
+are therefore not finished, which is why the last pulse of a pending job
+forces an early write. A reset discards the group being gathered, and its
+slots keep their old bytes and status records.
+
+A job's P0 need not be a multiple of 4. With P0 = 5,942, for example, the
+first group of the segment is counts 5,940 to 5,943, whose lanes 0 and 1
+belong to the segment before. Its last group, counts 5,940 + N_p to
+5,943 + N_p, holds the job's last two pulses in lanes 0 and 1, so the group
+write of those two lanes is made early if the job is pending, and lanes 2 and
+3 follow in a second write. Pass S1 reads whole blocks and uses only the lanes
+of its segment, and only the status records of the segment's slots are
+checked.
 
 Ingest reports to the sequencer the last count it has finished (written with
 its status word, or dropped). A job's raw pass starts only when that count has
@@ -655,8 +747,11 @@ real part at the lower address.
 
    * - Buffer
      - Layout
-   * - raw ring
+   * - raw ring, RD build
      - slot s at ring base + s * N_r * 4, cell r at + r * 4
+   * - raw ring, CS build
+     - cell r of slot s at ring base + (r >> 1) * L * 8 + s * 8 + (r & 1) * 4,
+       L the ring length in slots
    * - slot status
      - two words per slot at status base + s * 8
    * - range window table
@@ -679,11 +774,11 @@ The work buffer takes (N_r - N_c) * N_p * 8 bytes. Only cell pairs below
 Doppler centroid results
 ------------------------
 
-During pass A the block correlates every raw sample with the sample of the
-same range cell one pulse earlier, so that firmware can estimate the Doppler
-centroid at the hold after pass A. The range line is cut into blocks of 64
-cells, block b holding cells 64b to 64b + 63, which gives N_r/64 blocks per
-job. With x_p[r] = I + jQ the raw sample of pulse p and cell r, as read from
+During the raw pass (A in the RD build, S1 in the CS build) the block
+correlates every raw sample with the sample of the same range cell one pulse
+earlier, so that firmware can estimate the Doppler centroid at the hold after
+that pass. The range line is cut into blocks of 64 cells, block b holding
+cells 64b to 64b + 63, which gives N_r/64 blocks per job. With x_p[r] = I + jQ the raw sample of pulse p and cell r, as read from
 the ring (zero-filled pulses included), each block gets the lag-one sum
 
 .. code-block:: text
@@ -712,15 +807,17 @@ to the ambiguity number.
      - Im C_b, little-endian
 
 The results take N_r/4 bytes (64 bytes at N_r = 256, 4 KB at N_r = 16,384).
-Every RD job writes them after the last sample of its pass A, with write ID
+Every job writes them after the last sample of its raw pass, with write ID
 4, in INCR bursts of whole beats with every strobe set, split at 4 KB
-boundaries. Pass A ends only after each of these bursts has its B response,
-so the results are in memory at the hold. The result area must not overlap
-the ring or the work buffer, because the order of these writes against the
-work-buffer writes of the same pass is free.
+boundaries. The raw pass ends only after each of these bursts has its B
+response, so the results are in memory at the hold. The result area must not
+overlap the ring or the buffer that the raw pass writes (work or aux), because
+the order of these writes against the other writes of the same pass is free.
+The sums do not depend on the order in which the raw pass reads the ring, so
+both builds give the same results for the same raw data.
 
-A job stopped during pass A leaves the result area undefined. Bursts whose
-address was already issued are completed, and no further burst follows.
+A job stopped during its raw pass leaves the result area undefined. Bursts
+whose address was already issued are completed, and no further burst follows.
 
 Errors and stops
 ----------------

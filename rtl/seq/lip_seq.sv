@@ -621,6 +621,22 @@ module lip_seq
     end
   end
 
+  // Last pulse of every pending raw pass, for the CS ingest gather
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ingest.pend_valid <= '0;
+    end else begin
+      ingest.pend_valid <= slot_valid & ~raw_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Q; i++) begin
+      ingest.pend_channel[i] <= slot_prm[i].channel;
+      ingest.pend_last[i] <= slot_prm[i].p0 + (32'd1 << slot_prm[i].log2_np) - 32'd1;
+    end
+  end
+
   // State seen by lip_csr and lip_ingest
   always_comb begin
     job.queue_count = 4'($countones(slot_valid));
