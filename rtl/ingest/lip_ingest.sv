@@ -1,13 +1,10 @@
 // Both digitizer channels into their raw rings, one lip_ingest_chan each.
-// Every channel reports its last finished count to the sequencer. Only the
-// RD ring layout is built so far.
+// Every channel reports its last finished count to the sequencer. BUILD
+// selects the RD ring layout or the CS four-pulse gather.
 module lip_ingest
   import lip_pkg::*;
 #(
-    // BUILD will select the CS gather layout, which is not built yet
-    // verilator lint_off UNUSEDPARAM
     parameter int BUILD  = BUILD_RD,
-    // verilator lint_on UNUSEDPARAM
     parameter int LOG2_N = LOG2_N_MAX
 ) (
     input logic clk,
@@ -21,12 +18,17 @@ module lip_ingest
 );
 
   lip_ingest_chan #(
-      .LOG2_N(LOG2_N)
+      .BUILD  (BUILD),
+      .LOG2_N (LOG2_N),
+      .CHANNEL(1'b0)
   ) u_chan0 (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(ctl.cfg[0]),
       .release_pt(ctl.release_pt[0]),
+      .pend_valid(ctl.pend_valid),
+      .pend_channel(ctl.pend_channel),
+      .pend_last(ctl.pend_last),
       .axis(axis0),
       .wr(wr0),
       .stat(ctl.stat[0]),
@@ -34,12 +36,17 @@ module lip_ingest
   );
 
   lip_ingest_chan #(
-      .LOG2_N(LOG2_N)
+      .BUILD  (BUILD),
+      .LOG2_N (LOG2_N),
+      .CHANNEL(1'b1)
   ) u_chan1 (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(ctl.cfg[1]),
       .release_pt(ctl.release_pt[1]),
+      .pend_valid(ctl.pend_valid),
+      .pend_channel(ctl.pend_channel),
+      .pend_last(ctl.pend_last),
       .axis(axis1),
       .wr(wr1),
       .stat(ctl.stat[1]),

@@ -51,6 +51,39 @@ package lip_ingest_pkg;
     addr_t status_addr;
   } record_t;
 
+  // CS build: four pulses of a group, one lane each
+  localparam int LANES = 4;
+  localparam int LANE_BYTES = BEAT_BYTES / LANES;
+
+  typedef logic [LANES-1:0] lanes_t;
+
+  // Group handed from the gather to the drain
+  typedef struct packed {
+    logic [31:0] base;
+    logic [1:0] top_lane;
+    lanes_t written;
+    lanes_t zero;
+    logic follow;
+    count_t [LANES-1:0] length;
+    flags_t [LANES-1:0] flags;
+  } group_t;
+
+  // Status of a finished group walk, in group order
+  typedef struct packed {
+    logic [31:0] base;
+    logic [31:0] last_count;
+    lanes_t written;
+    flags_t [LANES-1:0] flags;
+  } group_record_t;
+
+  // One block beat of a group
+  typedef struct packed {
+    addr_t addr;
+    beat_t data;
+    strb_t strb;
+    logic  group_last;
+  } block_beat_t;
+
   // Slot and status byte offsets of a pulse count
   function automatic logic [SLOT_OFFSET_W-1:0] slot_offset(
       logic [SLOT_INDEX_W-1:0] count, logic [SLOT_INDEX_W-1:0] slot_mask, log2n_t log2_nr);

@@ -1,8 +1,12 @@
 // Unit testbench of lip_ingest: both channels against AXI write slaves with
 // random backpressure, checked against the model in tb_ingest_model_pkg
-module tb_ingest;
+module tb_ingest #(
+    parameter int BUILD = BUILD_RD
+);
   import lip_pkg::*;
   import tb_ingest_model_pkg::*;
+
+  localparam bit CS = BUILD == BUILD_CS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,7 +23,7 @@ module tb_ingest;
   lip_ingest_if ctl ();
 
   lip_ingest #(
-      .BUILD (BUILD_RD),
+      .BUILD (BUILD),
       .LOG2_N(12)
   ) u_dut (
       .clk  (clk),
@@ -57,7 +61,9 @@ module tb_ingest;
       .wr(wr1)
   );
 
-  tb_ingest_order u_order0 (
+  tb_ingest_order #(
+      .CS(CS)
+  ) u_order0 (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(ctl.cfg[0]),
@@ -66,7 +72,9 @@ module tb_ingest;
       .last_valid(ctl.stat[0].last_valid)
   );
 
-  tb_ingest_order u_order1 (
+  tb_ingest_order #(
+      .CS(CS)
+  ) u_order1 (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(ctl.cfg[1]),
@@ -109,6 +117,7 @@ module tb_ingest;
     ctl.cfg[ch].status_base <= status_base;
     ctl.cfg[ch].gap_limit <= gap_limit;
     ctl.cfg[ch].dup_window <= dup_window;
+    model.cs = CS;
     model.log2_nr = log2_nr;
     model.log2_slots = log2_slots;
     model.gap_limit = gap_limit;
@@ -203,14 +212,14 @@ module tb_ingest;
       end
     end
     foreach (model.data_known[slot]) begin
-      addr_t slot_addr = ring_base + (addr_t'(slot) << (model.log2_nr + 2));
       if (!model.data_known[slot]) continue;
       slots_checked++;
       for (int i = 0; i < model.n_r(); i++) begin
-        if (mem_word(ch, slot_addr + addr_t'(4 * i)) !== model.data[slot][i]) begin
+        addr_t addr = ring_base + addr_t'(model.sample_offset(slot, i));
+        if (mem_word(ch, addr) !== model.data[slot][i]) begin
           slot_errors++;
           $display("ERROR %s ch%0d slot %0d sample %0d is %h, expected %h", phase, ch, slot, i,
-                   mem_word(ch, slot_addr + addr_t'(4 * i)), model.data[slot][i]);
+                   mem_word(ch, addr), model.data[slot][i]);
           break;
         end
       end
@@ -246,6 +255,54 @@ module tb_ingest;
   task automatic send(input int ch, input bit [31:0] count, input int samples);
     if (ch == 0) u_dig0.send_pulse(count, samples);
     else u_dig1.send_pulse(count, samples);
+  endtask
+
+  // Pending-job entries: slot ch * 4 + k belongs to channel ch in this test
+  task automatic set_pending(input int ch, input int k, input bit [31:0] count);
+    ctl.pend_last[ch*4+k] <= count;
+    ctl.pend_channel[ch*4+k] <= 1'(ch);
+    ctl.pend_valid[ch*4+k] <= 1'b1;
+    model_of(ch).set_pending(count);
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic clear_pending(input int ch);
+    for (int k = 0; k < 4; k++) ctl.pend_valid[ch*4+k] <= 1'b0;
+    model_of(ch).clear_pending();
+    repeat (3) @(posedge clk);
+  endtask
+
+  // A segment whose first count is 2 mod 4 (as P0 = 5,942): its last two
+  // pulses are lanes 0 and 1 of a group, written early while the job is
+  // pending, and lanes 2 and 3 follow in a second write of the same blocks.
+  // An entry of the other channel for one of our counts must not act.
+  task automatic run_pending(input int ch, inout bit [31:0] c);
+    ingest_model model = model_of(ch);
+    int n_r = model.n_r();
+    c = {c[31:2], 2'b10} + 32'd4;
+    set_release(ch, c);
+    ctl.pend_last[(1-ch)*4+3] <= c + 32'd3;
+    ctl.pend_channel[(1-ch)*4+3] <= 1'(1 - ch);
+    ctl.pend_valid[(1-ch)*4+3] <= 1'b1;
+    for (int k = 0; k < 4; k++) send(ch, c + 32'(k), n_r);
+    settle(ch, "pending, other channel's job");
+    send(ch, c + 32'd4, n_r);
+    send(ch, c + 32'd5, n_r);
+    settle(ch, "pending, before the last pulses");
+    set_pending(ch, 0, c + 32'd7);
+    send(ch, c + 32'd6, n_r);
+    send(ch, c + 32'd7, n_r - 3);
+    settle(ch, "pending, last pulse sent before the job");
+    send(ch, c + 32'd8, n_r);
+    send(ch, c + 32'd9, n_r);
+    settle(ch, "pending, rest of the group");
+    send(ch, c + 32'd10, n_r);
+    set_pending(ch, 1, c + 32'd10);
+    settle(ch, "pending, job after its last pulse");
+    send(ch, c + 32'd11, n_r);
+    settle(ch, "pending, lane after an early write");
+    clear_pending(ch);
+    c += 32'd12;
   endtask
 
   // The same scenario on each channel, with its own sizes and counts
@@ -307,6 +364,9 @@ module tb_ingest;
     settle(ch, "short and long");
     set_release(ch, c);
 
+    // CS: groups written early for the last pulse of a pending job
+    if (CS) run_pending(ch, c);
+
     // Ring overflow, then a gap whose fills overflow too
     for (int k = 0; k < slots + 3; k++) send(ch, c++, n_r);
     c += 2;
@@ -317,18 +377,21 @@ module tb_ingest;
     settle(ch, "after overflow");
 
     // Error responses on one slot's samples and another slot's status words
-    if (ch == 0) begin
-      u_dig0.model.error_slot[int'((c+2)%slots)] = 1;
-      u_dig0.model.error_status[int'((c+5)%slots)] = 1;
-      u_mem0.error_byte[ctl.cfg[0].ring_base + (addr_t'((c + 2) % slots) << (model.log2_nr + 2))
-                        + addr_t'(n_r * 2)] = 1;
-      u_mem0.error_byte[ctl.cfg[0].status_base+addr_t'(((c+5)%slots)*8)] = 1;
-    end else begin
-      u_dig1.model.error_slot[int'((c+2)%slots)] = 1;
-      u_dig1.model.error_status[int'((c+5)%slots)] = 1;
-      u_mem1.error_byte[ctl.cfg[1].ring_base + (addr_t'((c + 2) % slots) << (model.log2_nr + 2))
-                        + addr_t'(n_r * 2)] = 1;
-      u_mem1.error_byte[ctl.cfg[1].status_base+addr_t'(((c+5)%slots)*8)] = 1;
+    model.error_slot[int'((c+2)%slots)]   = 1;
+    model.error_status[int'((c+5)%slots)] = 1;
+    begin
+      addr_t error_sample;
+      addr_t error_status;
+      error_sample = ctl.cfg[ch].ring_base +
+          addr_t'(model.sample_offset(int'((c + 2) % slots), n_r / 2));
+      error_status = ctl.cfg[ch].status_base + addr_t'(((c + 5) % slots) * 8);
+      if (ch == 0) begin
+        u_mem0.error_byte[error_sample] = 1;
+        u_mem0.error_byte[error_status] = 1;
+      end else begin
+        u_mem1.error_byte[error_sample] = 1;
+        u_mem1.error_byte[error_status] = 1;
+      end
     end
     set_release(ch, c);
     for (int k = 0; k < slots; k++) send(ch, c++, n_r);
@@ -390,7 +453,7 @@ module tb_ingest;
   endtask
 
   // Beats per cycle of one channel sending pulses back to back
-  task automatic send_timed(input int ch, input int pulses);
+  task automatic send_timed(input int ch, input int pulses, input string what);
     ingest_model model = model_of(ch);
     bit [31:0] c = model.expect_count;
     longint start_cycle = u_mem0.cycle;
@@ -398,9 +461,9 @@ module tb_ingest;
     longint cycles;
     for (int k = 0; k < pulses; k++) send(ch, c++, model.n_r());
     cycles = u_mem0.cycle - start_cycle;
-    $display("rate: channel %0d took %0d beats in %0d cycles", ch, beats, cycles);
+    $display("rate, %s: channel %0d took %0d beats in %0d cycles", what, ch, beats, cycles);
     check(beats * 100 >= cycles * 99, $sformatf(
-          "channel %0d takes at least 0.99 beats per cycle", ch));
+          "channel %0d takes at least 0.99 beats per cycle, %s", ch, what));
   endtask
 
   // Both channels at one sample per cycle with no stalls on either side
@@ -414,11 +477,21 @@ module tb_ingest;
     set_release(0, u_dig0.model.expect_count);
     set_release(1, u_dig1.model.expect_count);
     fork
-      send_timed(0, pulses);
-      send_timed(1, pulses);
+      send_timed(0, pulses, "no stalls");
+      send_timed(1, pulses, "no stalls");
     join
     settle(0, "rate");
     settle(1, "rate");
+    u_mem0.w_ready_pct  = 40;
+    u_mem1.w_ready_pct  = 40;
+    u_mem0.aw_ready_pct = 60;
+    u_mem1.aw_ready_pct = 60;
+    fork
+      send_timed(0, pulses, "W ready 40 %, AW ready 60 %");
+      send_timed(1, pulses, "W ready 40 %, AW ready 60 %");
+    join
+    settle(0, "rate with W backpressure");
+    settle(1, "rate with W backpressure");
     u_dig0.stall_pct = 20;
     u_dig1.stall_pct = 20;
     u_mem0.aw_ready_pct = 70;
@@ -430,6 +503,9 @@ module tb_ingest;
   initial begin
     ctl.cfg = '0;
     ctl.release_pt = '0;
+    ctl.pend_valid = '0;
+    ctl.pend_channel = '0;
+    ctl.pend_last = '0;
     void'($value$plusargs("batches=%d", batches));
     configure(0, 8, 4, 40'h00_2000_0FC0, 40'h00_3000_0000, 8, 16);
     configure(1, 10, 3, 40'hA5_0000_0840, 40'hA5_1000_0FC0, 64, 4);
@@ -449,7 +525,7 @@ module tb_ingest;
       run_channel(1, 32'h7FFF_FF00);
     join
 
-    run_rate(6);
+    run_rate(16);
 
     // Reset in the middle of pulses on both channels, then stream on
     fork
@@ -484,7 +560,7 @@ module tb_ingest;
         u_order0.violations == 0 && u_order1.violations == 0
           && u_order0.status_checks > 0 && u_order1.status_checks > 0,
         "status words follow their samples' responses");
-    $display("tb_ingest: %0d passed, %0d failed", passed, failed);
+    $display("tb_ingest (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingest failed");
     $finish;
   end

@@ -16,7 +16,8 @@ package tb_ingest_model_pkg;
       PULSE_DROP
     } pulse_mode_e;
 
-    // Configuration
+    // Configuration, cs selects the four-pulse gather of the CS build
+    bit cs;
     int log2_nr;
     int log2_slots;
     bit [31:0] gap_limit;
@@ -64,6 +65,13 @@ package tb_ingest_model_pkg;
     bit error_slot[int];
     bit error_status[int];
 
+    // CS build: lanes of the group being gathered, and last counts of pending jobs
+    bit [31:0] open_count[$];
+    bit open_written[$];
+    bit [3:0] open_flags[$];
+    bit [31:0] open_data[4][$];
+    bit [31:0] pending_last[$];
+
     function new();
       reset();
     endfunction
@@ -99,6 +107,9 @@ package tb_ingest_model_pkg;
       status_flags.delete();
       data_known.delete();
       data.delete();
+      open_count.delete();
+      open_written.delete();
+      open_flags.delete();
     endfunction
 
     function bit has_room(bit [31:0] count);
@@ -107,8 +118,77 @@ package tb_ingest_model_pkg;
       return (ahead < (32'd1 << log2_slots)) || ahead[31];
     endfunction
 
+    function int slot_of(bit [31:0] count);
+      return int'(count & ((32'd1 << log2_slots) - 1));
+    endfunction
+
+    // CS build: a group write of the open lanes. An error byte in a written
+    // lane fails its block beat, and all written lanes of the write are
+    // marked. The status beat holds the records of the written lanes.
+    function void commit();
+      bit data_error = 0;
+      bit status_error = 0;
+      if (open_count.size() == 0) return;
+      foreach (open_count[i]) begin
+        if (open_written[i] && error_slot.exists(slot_of(open_count[i]))) begin
+          data_error = 1;
+          write_errors++;
+        end
+        if (open_written[i] && error_status.exists(slot_of(open_count[i]))) status_error = 1;
+      end
+      if (status_error) write_errors++;
+      foreach (open_count[i]) begin
+        int slot = slot_of(open_count[i]);
+        int lane = int'(open_count[i][1:0]);
+        if (!open_written[i]) continue;
+        data_known[slot] = !data_error;
+        data[slot] = open_data[lane];
+        while (data[slot].size() < n_r()) data[slot].push_back(0);
+        status_known[slot] = !status_error;
+        status_count[slot] = open_count[i];
+        status_flags[slot] = open_flags[i] | (data_error ? 4'(FLAG_WRITE_ERROR) : 4'd0);
+      end
+      last_count = open_count[open_count.size()-1];
+      last_valid = 1;
+      open_count.delete();
+      open_written.delete();
+      open_flags.delete();
+    endfunction
+
+    function void add_lane(bit [31:0] count, bit written, bit [3:0] flags);
+      int lane = int'(count[1:0]);
+      if (open_count.size() > 0) begin
+        bit [31:0] top = open_count[open_count.size()-1];
+        if (count[31:2] != top[31:2] || count[1:0] <= top[1:0]) commit();
+      end
+      open_count.push_back(count);
+      open_written.push_back(written);
+      open_flags.push_back(flags);
+      open_data[lane] = pulse_data;
+      foreach (pending_last[i])
+      if (pending_last[i] == count) begin
+        commit();
+        return;
+      end
+      if (lane == 3) commit();
+    endfunction
+
+    // A pending job's last count: the open group is written if it holds it
+    function void set_pending(bit [31:0] count);
+      pending_last.push_back(count);
+      foreach (open_count[i])
+      if (open_count[i] == count) begin
+        commit();
+        return;
+      end
+    endfunction
+
     function void write_slot(bit [31:0] count, bit [3:0] flags);
       int slot;
+      if (cs) begin
+        add_lane(count, 1, flags);
+        return;
+      end
       slot = int'(count & ((32'd1 << log2_slots) - 1));
       if (error_slot.exists(slot)) begin
         flags |= FLAG_WRITE_ERROR;
@@ -133,6 +213,11 @@ package tb_ingest_model_pkg;
 
     function void drop(bit [31:0] count);
       overflows++;
+      if (cs) begin
+        pulse_data.delete();
+        add_lane(count, 0, 0);
+        return;
+      end
       last_count = count;
       last_valid = 1;
     endfunction
@@ -152,6 +237,7 @@ package tb_ingest_model_pkg;
           end
         end else if (!ahead[31] || (-ahead) > dup_window) begin
           resyncs++;
+          if (cs) commit();
         end else begin
           duplicates++;
           mode = PULSE_DROP;
@@ -229,8 +315,19 @@ package tb_ingest_model_pkg;
     // ENABLE falls while the stream is idle
     function void disable_channel();
       if (in_packet) end_pulse();
+      if (cs) commit();
       discard = 1;
       have_expect = 0;
+    endfunction
+
+    function void clear_pending();
+      pending_last.delete();
+    endfunction
+
+    // Byte offset of sample i of a slot in the ring
+    function longint unsigned sample_offset(int slot, int i);
+      if (cs) return (longint'(i >> 1) << (log2_slots + 3)) + longint'(slot) * 8 + (i & 1) * 4;
+      return (longint'(slot) << (log2_nr + 2)) + longint'(i) * 4;
     endfunction
 
     // Counters against the channel's statistics, returning the mismatches
