@@ -339,6 +339,7 @@ module lip_top
   );
 
   lip_dce #(
+      .BUILD(BUILD),
       .LOG2_N(LOG2_N)
   ) u_dce (
       .clk(clk),

@@ -366,6 +366,7 @@ module lip_ct_emit
   always_ff @(posedge clk) begin
     raw.data <= out_head.raw;
     raw.data_odd <= '0;
+    raw.data_odd <= '0;
     raw.last <= out_head.last;
     raw.eop  <= out_head.eop;
   end

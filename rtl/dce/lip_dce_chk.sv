@@ -9,14 +9,14 @@ module lip_dce_chk
 
     input logic   start,
     input logic   stop,
-    input log2n_t log2_nr,
+    input log2n_t log2_line,
     input logic   busy,
 
     input logic              raw_valid,
     input logic              raw_last,
     input logic              raw_eop,
     input logic              taking,
-    input logic [LOG2_N-1:0] cell_count,
+    input logic [LOG2_N-1:0] line_pos,
 
     input logic     aw_valid,
     input logic     aw_ready,
@@ -44,7 +44,7 @@ module lip_dce_chk
 
   localparam int OPEN_W = 8;
 
-  log2n_t nr_log2;
+  log2n_t line_log2;
   logic eop_seen;
   logic [OPEN_W-1:0] bursts_open;
   logic [OPEN_W-1:0] b_owed;
@@ -56,12 +56,12 @@ module lip_dce_chk
   // Pass tracking
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nr_log2  <= log2n_t'(LOG2_N_MIN);
-      eop_seen <= 1'b0;
+      line_log2 <= log2n_t'(LOG2_N_MIN);
+      eop_seen  <= 1'b0;
     end else begin
       if (start && !busy) begin
-        nr_log2  <= log2_nr;
-        eop_seen <= 1'b0;
+        line_log2 <= log2_line;
+        eop_seen  <= 1'b0;
       end else if (taking && raw_eop) begin
         eop_seen <= 1'b1;
       end
@@ -105,12 +105,13 @@ module lip_dce_chk
 
   a_size_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> log2_nr >= log2n_t'(LOG2_N_MIN) && log2_nr <= log2n_t'(LOG2_N));
+      start |-> log2_line >= log2n_t'(LOG2_N_MIN) && log2_line <= log2n_t'(LOG2_N));
 
-  // Raw tap, one pulse of N_r samples at a time
+  // Raw tap, one line at a time: N_r cells of a pulse in pass A, N_p pulses
+  // of a cell pair in pass S1
   a_last_at_line_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      taking |-> raw_last == (32'(cell_count) == (32'd1 << nr_log2) - 32'd1));
+      taking |-> raw_last == (32'(line_pos) == (32'd1 << line_log2) - 32'd1));
 
   a_eop_on_last :
   assert property (@(posedge clk) disable iff (!rst_n) taking && raw_eop |-> raw_last);
@@ -186,13 +187,13 @@ bind lip_dce lip_dce_chk #(
     .rst_n(rst_n),
     .start(start),
     .stop(stop),
-    .log2_nr(pass.ctl.prm.log2_nr),
+    .log2_line((BUILD == BUILD_CS) ? pass.ctl.prm.log2_np : pass.ctl.prm.log2_nr),
     .busy(busy),
     .raw_valid(raw.valid),
     .raw_last(raw.last),
     .raw_eop(raw.eop),
     .taking(taking),
-    .cell_count(cell_count),
+    .line_pos(line_pos),
     .aw_valid(wr.aw_valid),
     .aw_ready(wr.aw_ready),
     .aw_addr(wr.aw_addr),
@@ -203,10 +204,10 @@ bind lip_dce lip_dce_chk #(
     .w_strb(wr.w_strb),
     .w_last(wr.w_last),
     .b_valid(wr.b_valid),
-    .line_re(in_valid),
-    .line_raddr(in_tap.pos.cell_index),
-    .line_we(line_we),
-    .line_waddr(line_waddr),
+    .line_re(line_re),
+    .line_raddr(line_raddr),
+    .line_we(line_wr),
+    .line_waddr(line_wr_addr),
     .push(push),
     .fifo_in_ready(fifo_in_ready),
     .acc_re(acc_re),

@@ -16,11 +16,23 @@ interface lip_ingest_if;
 
   modport csr(output cfg, input stat, input evt);
   modport seq(
-      input cfg, input done_valid, input done_count,
-      output release_pt, output pend_valid, output pend_channel, output pend_last
+      input cfg,
+      input done_valid,
+      input done_count,
+      output release_pt,
+      output pend_valid,
+      output pend_channel,
+      output pend_last
   );
   modport ingest(
-      input cfg, input release_pt, input pend_valid, input pend_channel, input pend_last,
-      output stat, output evt, output done_valid, output done_count
+      input cfg,
+      input release_pt,
+      input pend_valid,
+      input pend_channel,
+      input pend_last,
+      output stat,
+      output evt,
+      output done_valid,
+      output done_count
   );
 endinterface

@@ -10,3 +10,5 @@ rtl/ingest/lip_ingest_chan.sv
 rtl/ingest/lip_ingest.sv
 rtl/ingest/lip_ingest_chk.sv
 rtl/ingest/lip_ingest_wr_chk.sv
+rtl/ingest/lip_ingest_buf_chk.sv
+rtl/ingest/lip_ingest_cs_wr_chk.sv

@@ -1,6 +1,12 @@
 // Unit testbench of lip_dce, checked against the lag-one sums computed in C
-module tb_dce;
+module tb_dce #(
+    parameter int BUILD = BUILD_RD
+);
   import lip_pkg::*;
+
+  // The CS build sees pass S1, two azimuth lines at a time
+  localparam bit CS = BUILD == BUILD_CS;
+  localparam pass_t RAW_PASS = CS ? PASS_S1 : PASS_A;
 
   localparam int LOG2_N = LOG2_N_MAX;
   localparam int BLOCK_CELLS = 64;
@@ -50,6 +56,7 @@ module tb_dce;
   lip_wr_if wr ();
 
   lip_dce #(
+      .BUILD (BUILD),
       .LOG2_N(LOG2_N)
   ) u_dut (
       .clk(clk),
@@ -290,6 +297,9 @@ module tb_dce;
     bit stopped = 1'b0;
     addr_t results_end = c.base + addr_t'(cells / 4);
     addr_t page_end = (c.base | addr_t'(PAGE_BYTES - 1)) + addr_t'(1);
+    // Pass S1 carries two samples a beat, so a stop keyed to a beat comes at
+    // the same point of the pass after half as many beats
+    longint stop_at = (CS && c.stop_at > 0) ? c.stop_at / 2 : c.stop_at;
 
     dce_scene(seed, int'(c.kind), c.log2_nr, c.pulses);
     writes.delete();
@@ -309,7 +319,7 @@ module tb_dce;
     // Start
     ctl_drive <= '0;
     ctl_drive.start <= 1'b1;
-    ctl_drive.pass <= PASS_A;
+    ctl_drive.pass <= RAW_PASS;
     ctl_drive.prm.log2_nr <= log2n_t'(c.log2_nr);
     ctl_drive.prm.log2_np <= log2n_t'($clog2(c.pulses));
     ctl_drive.prm.dce_base <= c.base;
@@ -319,25 +329,31 @@ module tb_dce;
     @(negedge clk);
     if (!busy) violation("busy not raised the cycle after the start");
 
-    // Raw samples, with a stop or reset at sample stop_at
+    // Raw samples, with a stop or reset at beat stop_at. Pass A sends range
+    // lines, pass S1 pairs of azimuth lines with cell 2cp + 1 on data_odd.
     @(posedge clk);
-    for (int p = 0; p < c.pulses && !stopped; p++) begin
-      for (int r = 0; r < cells && !stopped; r++) begin
+    for (int outer = 0; outer < (CS ? cells / 2 : c.pulses) && !stopped; outer++) begin
+      for (int inner = 0; inner < (CS ? c.pulses : cells) && !stopped; inner++) begin
+        int p = CS ? inner : outer;
+        int r = CS ? 2 * outer : inner;
+        bit line_end = CS ? p == c.pulses - 1 : r == cells - 1;
+        bit pass_end = CS ? line_end && r == cells - 2 : line_end && p == c.pulses - 1;
         while (c.gap_pct != 0 && $urandom_range(
             99
         ) < c.gap_pct) begin
           raw.valid <= 1'b0;
           @(posedge clk);
         end
-        if (index == c.stop_at) begin
+        if (index == stop_at) begin
           stopped = 1'b1;
           if (c.ending == END_STOP_RAW) begin
             // The tap still delivers the sample already taken by lip_ct
-            raw_stop  <= 1'b1;
+            raw_stop <= 1'b1;
             raw.valid <= 1'b1;
-            raw.data  <= dce_sample(p, r);
-            raw.last  <= 1'b0;
-            raw.eop   <= 1'b0;
+            raw.data <= dce_sample(p, r);
+            raw.data_odd <= CS ? dce_sample(p, r + 1) : $urandom();
+            raw.last <= 1'b0;
+            raw.eop <= 1'b0;
             @(posedge clk);
             raw_stop  <= 1'b0;
             raw.valid <= 1'b0;
@@ -347,9 +363,10 @@ module tb_dce;
           end
         end else begin
           raw.valid <= 1'b1;
-          raw.data  <= dce_sample(p, r);
-          raw.last  <= r == cells - 1;
-          raw.eop   <= p == c.pulses - 1 && r == cells - 1;
+          raw.data <= dce_sample(p, r);
+          raw.data_odd <= CS ? dce_sample(p, r + 1) : $urandom();
+          raw.last <= line_end;
+          raw.eop <= pass_end;
           @(posedge clk);
           index++;
         end
@@ -406,7 +423,7 @@ module tb_dce;
     writes.delete();
     ctl_drive <= '0;
     ctl_drive.start <= 1'b1;
-    ctl_drive.pass <= PASS_B;
+    ctl_drive.pass <= CS ? PASS_A : PASS_B;
     ctl_drive.prm.log2_nr <= 4'd10;
     @(posedge clk);
     ctl_drive.start <= 1'b0;
@@ -434,15 +451,17 @@ module tb_dce;
 
   initial begin
     ctl_drive = '0;
-    raw_stop  = 1'b0;
+    raw_stop = 1'b0;
     raw.valid = 1'b0;
-    raw.last  = 1'b0;
-    raw.eop   = 1'b0;
-    raw.data  = '0;
+    raw.last = 1'b0;
+    raw.eop = 1'b0;
+    raw.data = '0;
+    raw.data_odd = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    run_other_pass("pass B start and a stop while idle");
+    run_other_pass(
+        CS ? "pass A start and a stop while idle" : "pass B start and a stop while idle");
 
     // Normal passes
     set_slave(60, 60, 150);
@@ -454,7 +473,10 @@ module tb_dce;
     add_case("full scale 1024 x 1024", SCENE_CORNERS, 10, 1024, 40'h04_0000_0000, 5, .wide(1'b1));
     set_slave(70, 50, 60);
     add_case("tone 1024 x 256", SCENE_TONE, 10, 256, 40'hFF_FFFF_F000, 20);
-    add_case("16384 cells, 8 pulses, across 4 KB", SCENE_RANDOM, 14, 8, 40'h05_0000_0800, 0);
+    // Pass S1 needs the smallest segment of 256 pulses
+    if (CS)
+      add_case("16384 cells, 256 pulses, across 4 KB", SCENE_RANDOM, 14, 256, 40'h05_0000_0800, 0);
+    else add_case("16384 cells, 8 pulses, across 4 KB", SCENE_RANDOM, 14, 8, 40'h05_0000_0800, 0);
 
     // Stops
     add_case("stop in mid-pass", SCENE_RANDOM, 10, 256, 40'h06_0000_0000, 10, END_STOP_RAW,
@@ -487,7 +509,7 @@ module tb_dce;
 
     foreach (cases[i]) run_case(cases[i], i + 1);
 
-    $display("dce: %0d passed, %0d failed", passed, failed);
+    $display("dce (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed);
     if (failed != 0) $fatal(1, "lip_dce unit test failed");
     $finish;
   end
