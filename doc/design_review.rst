@@ -85,8 +85,10 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - CS ingest with one strobed beat per two samples uses every AW and W
        slot at the digitizers' peak rate.
      - major
-     - CS ingest gathers four pulses and writes each block as one full beat.
-     - not built yet (CS build)
+     - CS ingest gathers four pulses and writes each block as one beat.
+     - ``test-ingest`` (CS build: both channels at one sample per cycle with
+       W ready 40 % of cycles, no beat lost and at least 0.99 beats per
+       cycle taken); the top-level CS run is not built yet
    * - DR10
      - A window table loaded before the centroid is known stays centred on
        the old estimate after UPDATE.
@@ -134,7 +136,9 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - major
      - Write strobes cover only accepted pulses, and a partial block is
        written at a resynchronization and at a job's last pulse.
-     - not built yet (CS build); rule in the interface specification
+     - ``test-ingest`` (CS build: overflow drops in the lanes of a block
+       whose other lanes hold unreleased pulses, early writes for pending
+       jobs); the top-level CS run is not built yet
    * - R3
      - Changing N_r between jobs changes the slot size, so a released slot
        of the new size overlaps a waiting job's pulses without an overflow.

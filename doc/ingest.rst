@@ -217,7 +217,8 @@ them.
 Verification
 ------------
 
-``make test-ingest`` runs ``dv/unit/ingest``. Both channels stream at the same
+``make test-ingest`` runs ``dv/unit/ingest`` twice, once on each build
+(``test-ingest-rd`` and ``test-ingest-cs``). Both channels stream at the same
 time with random stalls on the stream and on every AXI channel, against a
 write slave with 20 to 120 cycles of response latency. A model of the
 interface rules (``tb_ingest_model_pkg``) follows every beat that is taken and
@@ -262,14 +263,72 @@ ahead of its status word.
    * - reset mid-pulse on both channels, then streaming
      - pass
      - pass
-   * - no stalls, measured rate
-     - 1,542 beats in 1,542 cycles
-     - 6,150 beats in 6,150 cycles
+   * - rates, see below
+     - pass
+     - pass
 
 The bound checkers ``lip_ingest_chk`` and ``lip_ingest_wr_chk`` hold the
 stream and write handshake rules, W beats per burst, no 4 KB crossing, full
 buffering before an AW, room in the response tracker, and counters that only
 step forward together with their events.
+
+In the CS build the model gathers the lanes of each group as the interface
+specification describes and commits a group write when lane 3 is decided, at
+a resynchronization, when ``ENABLE`` falls, and when the group holds a pending
+job's last count. The testbench drives the pending-job arrays of
+``lip_ingest_if`` itself. Memory is compared sample by sample at the CS
+addresses, so a lane written without its strobe, or a dropped pulse that
+overwrites its neighbours in a block, fails the comparison. The order monitor
+checks strobed lanes instead of slots: no status beat is sent while a block
+beat of one of its lanes waits for its response. Every case of the table
+above passes on the CS build too, and these cases are added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (CS build)
+     - Result
+   * - overflow where lanes 0 and 1 of a group are written and lanes 2 and 3
+       are dropped over unreleased pulses of the same blocks
+     - pass
+   * - segment starting at 2 mod 4 (as P0 = 5,942): a pending entry of the
+       other channel for one of its counts, which must not act
+     - pass
+   * - job pending before its last pulse (lane 1) arrives, then the rest of
+       the group in a second write
+     - pass
+   * - job pending after its last pulse (lane 0) was gathered, then lane 1
+       alone
+     - pass
+
+The bound checkers ``lip_ingest_buf_chk`` and ``lip_ingest_cs_wr_chk`` hold
+the one-port rules of the gather buffer (reads and writes never in two
+cycles in a row, a held write alone), that no write of the next group passes
+the drain at its cell pair, that the drain reads a followed pulse only behind
+its landed writes, and the single-beat write rules (whole lanes strobed, W
+only after its AW, room for every response).
+
+.. list-table:: Measured rates, both channels at once, 16 pulses each
+   :header-rows: 1
+
+   * - Build, memory
+     - Channel 0 (N_r 256)
+     - Channel 1 (N_r 1,024)
+   * - RD, no stalls
+     - 4,112 beats in 4,112 cycles
+     - 16,400 beats in 16,400 cycles
+   * - RD, W ready 40 %, AW ready 60 %
+     - 4,112 beats in 4,112 cycles
+     - 16,400 beats in 16,400 cycles
+   * - CS, no stalls
+     - 4,112 beats in 4,116 cycles
+     - 16,400 beats in 16,404 cycles
+   * - CS, W ready 40 %, AW ready 60 %
+     - 4,112 beats in 4,116 cycles
+     - 16,400 beats in 16,404 cycles
+
+The test fails below 0.99 beats per cycle. With W ready 40 % of cycles each
+channel has about 0.4 W beats per cycle against the 1/8 it needs.
 
 lip_out
 =======

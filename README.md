@@ -50,7 +50,10 @@ is `sw/lip_regs.h`.
 - Corner turn with a four-line write-combining buffer and at least 128 reads
   in flight, and in-place passes B and C.
 - SLC output with the azimuth trim window set by `AZ_START`.
-- Doppler centroid correlation per 64-cell range block during pass A.
+- Doppler centroid correlation per 64-cell range block during pass A, or
+  during pass S1 on pairs of azimuth lines in the CS build.
+- CS-build ingest into the corner-turn ring layout through a four-pulse
+  gather per channel, one strobed beat per block (built and tested as a unit).
 - QUIESCE for a block-only reset.
 - A C reference model with a bit-true binary32 path and a float64 path, point
   and random scene generation, image measures, and a NumPy check of the model.
@@ -97,6 +100,7 @@ simulation speeds are low.
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
+| `test-ingest` | beats taken per cycle, both channels at one sample per cycle, W ready 40 % of cycles, RD and CS builds | RD 1.000, CS 0.999 | 1 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
 | top tests | simulation speed | 22,000 to 37,000 cycles per second | |
 
@@ -128,8 +132,18 @@ is waived as equivalent after reset, with the reason in
 
 ## Known issues
 
-- The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
-  with an error. The design-review cases DR8, DR9 and R2 belong to it.
+- The CS build is not built at the top level. Elaborating `lip_top` with
+  `BUILD = 1` stops with an error. Its ingest and the S1 mode of `lip_dce`
+  are built and pass their unit tests in the CS configuration
+  (`test-ingest-cs`, `test-dce-cs`), which cover DR9 and R2 at unit level.
+  DR8 and the top-level runs of DR9 and R2 wait for the CS top level. The
+  early group write for a job's last pulse is tested only with the pending
+  job list driven by the testbench, not from `lip_seq`.
+- `make lint` and `make elab` cover the RD build only. The CS modes of
+  `lip_ingest` and `lip_dce` were linted with Verilator `-Wall` at unit level
+  by hand, and neither has been synthesized or timed. The CS gather buffer
+  (four one-port RAMs of 8,192 x 64 bits per channel at full size) has not
+  been through macro mapping.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
