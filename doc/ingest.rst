@@ -141,9 +141,12 @@ cell. The drain reads word cp of all four lanes in one cycle and builds block
 Neither side needs the port often. The gather writes a lane at most every
 other cycle, and the drain reads at most every other cycle. When the two meet
 on one lane, the read takes the port and the write waits one cycle in a
-holding register, as in the write-combining buffer of the corner turn. An
+holding register, as in the write-combining buffer of the corner turn. The
+drain decides a read one cycle before it reaches the RAMs, so the enables and
+addresses of the macros come from registers. An
 odd-length pulse whose last word would follow a write in the next cycle waits
-one cycle at its last sample, so writes never come back to back.
+one cycle at its last sample, so writes never come back to back. A pulse cut
+by ``ENABLE`` after an even cell writes that cell alone.
 
 The buffer holds only the sample data. Everything else about a lane lives in
 registers: whether it is written, whether it is a zero fill, its sample count

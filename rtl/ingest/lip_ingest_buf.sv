@@ -1,8 +1,10 @@
 // Gather buffer of one channel in the CS build, and the drain that writes a
 // group out. Each lane is a one-port RAM of one word per cell pair. The drain
 // reads all four lanes at one cell pair at most every other cycle and turns
-// the words into a block beat with strobes for the written lanes. A write that
-// meets a drain read waits one cycle in a holding register.
+// the words into a block beat with strobes for the written lanes. A read is
+// decided one cycle before it reaches the RAMs, so their enables come from a
+// register, and a write that meets a read waits one cycle in a holding
+// register.
 module lip_ingest_buf
   import lip_pkg::*;
   import lip_ingest_pkg::*;
@@ -66,6 +68,9 @@ module lip_ingest_buf
   // Reads
   logic read_go;
   logic read_q;
+  logic [CP_W-1:0] read_cp;
+  addr_t read_addr;
+  logic read_last;
   logic [RAM_RD_LAT-1:0] land_valid;
   logic [RAM_RD_LAT-1:0][CP_W-1:0] land_cp;
   addr_t [RAM_RD_LAT-1:0] land_addr;
@@ -87,11 +92,20 @@ module lip_ingest_buf
   logic beat_in_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign last_cp = (LOG2_N'(1) << (log2_nr - log2n_t'(1))) - LOG2_N'(1);
+  assign last_cp   = (LOG2_N'(1) << (log2_nr - log2n_t'(1))) - LOG2_N'(1);
   assign row_bytes = addr_t'(8) << log2_slots;
-  assign follow_done = follow_end && !we && !held_valid;
+  // A followed pulse is done once it has ended and its last write has gone
+  // into the RAM. This stays set, because writes of the next group follow.
+  always_ff @(posedge clk) begin
+    if (!rst_n || hand_valid) begin
+      follow_done <= 1'b0;
+    end else if (follow_end && !we && !held_valid) begin
+      follow_done <= 1'b1;
+    end
+  end
   assign pair_ready = !group.follow || follow_done || (pair_count + LOG2_N'(1) < follow_pairs);
-  assign idle = state == DRAIN_IDLE && !hand_valid && !we && !held_valid && land_valid == '0;
+  assign idle = state == DRAIN_IDLE && !hand_valid && !we && !held_valid && !read_q
+      && land_valid == '0;
   assign drain_busy = state == DRAIN_WALK;
   assign drain_cp = pair_count;
 
@@ -130,6 +144,14 @@ module lip_ingest_buf
   end
 
   always_ff @(posedge clk) begin
+    if (read_go) begin
+      read_cp   <= CP_W'(pair_count);
+      read_addr <= block_addr;
+      read_last <= pair_count == last_cp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (state == DRAIN_IDLE && hand_valid) begin
       group <= hand;
       pair_count <= '0;
@@ -154,12 +176,12 @@ module lip_ingest_buf
     if (!rst_n) begin
       held_valid <= 1'b0;
     end else begin
-      held_valid <= we && read_go;
+      held_valid <= we && read_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (we && read_go) begin
+    if (we && read_q) begin
       held_lane <= lane;
       held_cp   <= cp;
       held_data <= wdata;
@@ -173,9 +195,9 @@ module lip_ingest_buf
 
     always_comb begin
       lane_we = 1'b0;
-      lane_addr = CP_W'(pair_count);
+      lane_addr = read_cp;
       lane_wdata = wdata;
-      if (!read_go) begin
+      if (!read_q) begin
         if (held_valid && held_lane == 2'(b)) begin
           lane_we = 1'b1;
           lane_addr = held_cp;
@@ -192,7 +214,7 @@ module lip_ingest_buf
         .DEPTH(WORDS)
     ) u_ram (
         .clk(clk),
-        .en(read_go || lane_we),
+        .en(read_q || lane_we),
         .we(lane_we),
         .addr(lane_addr),
         .wdata(lane_wdata),
@@ -205,17 +227,17 @@ module lip_ingest_buf
     if (!rst_n) begin
       land_valid <= '0;
     end else begin
-      land_valid <= {land_valid[RAM_RD_LAT-2:0], read_go};
+      land_valid <= {land_valid[RAM_RD_LAT-2:0], read_q};
     end
   end
 
   always_ff @(posedge clk) begin
-    land_cp   <= {land_cp[RAM_RD_LAT-2:0], CP_W'(pair_count)};
-    land_addr <= {land_addr[RAM_RD_LAT-2:0], block_addr};
-    land_last <= {land_last[RAM_RD_LAT-2:0], pair_count == last_cp};
+    land_cp   <= {land_cp[RAM_RD_LAT-2:0], read_cp};
+    land_addr <= {land_addr[RAM_RD_LAT-2:0], read_addr};
+    land_last <= {land_last[RAM_RD_LAT-2:0], read_last};
   end
 
-  assign in_flight = 2'(land_valid[0]) + 2'(land_valid[1]);
+  assign in_flight = 2'(read_q) + 2'(land_valid[0]) + 2'(land_valid[1]);
 
   // Block beat: zero fills and cells past a lane's length read as zero
   always_comb begin

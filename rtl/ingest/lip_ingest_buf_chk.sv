@@ -9,7 +9,8 @@ module lip_ingest_buf_chk #(
     input logic            we,
     input logic [     1:0] lane,
     input logic [CP_W-1:0] cp,
-    input logic            read_go,
+    input logic            read,
+    input logic [CP_W-1:0] read_cp,
     input logic            held_valid,
     input logic            hand_valid,
     input logic            drain_idle,
@@ -25,13 +26,13 @@ module lip_ingest_buf_chk #(
   // One port per lane: reads and writes each at most every other cycle, and a
   // held write goes in alone
   a_reads_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) read_go |=> !read_go);
+  assert property (@(posedge clk) disable iff (!rst_n) read |=> !read);
 
   a_writes_apart :
   assert property (@(posedge clk) disable iff (!rst_n) we |=> !we);
 
   a_held_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !read_go && !we);
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !read && !we);
 
   // A write of the next group never overtakes the drain at its cell pair
   a_write_behind_drain :
@@ -49,7 +50,7 @@ module lip_ingest_buf_chk #(
 
   a_read_behind_follow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_go && follow && !follow_done |-> landed > pair_count);
+      read && follow && !follow_done |-> landed > (CP_W + 1)'(read_cp));
 
   a_hand_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) hand_valid |-> drain_idle);
@@ -67,7 +68,8 @@ bind lip_ingest_buf lip_ingest_buf_chk #(
     .we(we),
     .lane(lane),
     .cp(cp),
-    .read_go(read_go),
+    .read(read_q),
+    .read_cp(read_cp),
     .held_valid(held_valid),
     .hand_valid(hand_valid),
     .drain_idle(state == DRAIN_IDLE),

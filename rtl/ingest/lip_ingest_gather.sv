@@ -177,7 +177,8 @@ module lip_ingest_gather
   assign fill_close = open && (fill_count[31:2] != open_base[31:2] || fill_lane <= open_lane);
 
   // Samples of a received pulse. A word is written on the odd cell, or on
-  // an even last cell, and never in two cycles in a row.
+  // an even last cell, and never in two cycles in a row. A cut after an even
+  // cell writes that cell alone, because its word is still in the register.
   always_comb begin
     sample_written = 1'b0;
     sample_excess = 1'b0;
@@ -193,6 +194,8 @@ module lip_ingest_gather
         write_go = sample_written && (cur_length[0] || item.last);
       end else begin
         sample_end = 1'b1;
+        write_go   = cur_length[0];
+        write_data = {32'd0, even_sample};
       end
     end
   end

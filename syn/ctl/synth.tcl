@@ -27,9 +27,15 @@ if {[file exists $root/syn/ctl/${top}.sv]} {
   lappend sources $root/syn/ctl/${top}.sv
 }
 
+# The CS build is selected for the units that have one
+set build_param {}
+if {[info exists ::env(SYN_BUILD)] && $::env(SYN_BUILD) ne "0"} {
+  set build_param [list -G BUILD=$::env(SYN_BUILD)]
+}
+
 # Interface ports of the unit become flat ports of the netlist
 read_slang -D LIP_ASAP7 -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports \
-  --top $top -G LOG2_N=$::env(SYN_LOG2_N) {*}$sources
+  --top $top -G LOG2_N=$::env(SYN_LOG2_N) {*}$build_param {*}$sources
 setattr -unset init
 
 synth -top $top -flatten

@@ -407,9 +407,10 @@ module tb_ingest #(
     end
     set_release(ch, c);
 
-    // Disable in the middle of a pulse, beats while disabled, enable mid-pulse
-    if (ch == 0) u_dig0.send_partial(c++, n_r / 2);
-    else u_dig1.send_partial(c++, n_r / 2);
+    // Disable in the middle of a pulse (after an even cell), beats while
+    // disabled, enable mid-pulse
+    if (ch == 0) u_dig0.send_partial(c++, n_r / 2 + 1);
+    else u_dig1.send_partial(c++, n_r / 2 + 1);
     set_enable(ch, 1'b0);
     if (ch == 0) u_dig0.send_samples(n_r / 4, 1'b1);
     else u_dig1.send_samples(n_r / 4, 1'b1);
