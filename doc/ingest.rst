@@ -303,6 +303,9 @@ above passes on the CS build too, and these cases are added:
    * - job pending after its last pulse (lane 0) was gathered, then lane 1
        alone
      - pass
+   * - random mix with pending jobs whose last pulse is two or three counts
+       ahead (the early writes are counted and must occur)
+     - pass
 
 The bound checkers ``lip_ingest_buf_chk`` and ``lip_ingest_cs_wr_chk`` hold
 the one-port rules of the gather buffer (reads and writes never in two

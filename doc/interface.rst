@@ -117,8 +117,9 @@ Ring and slot status
 --------------------
 
 Each channel writes a raw ring of 2^``LOG2_SLOTS`` slots at
-``CHn_RING_BASE``. Pulse count c goes to slot s = c mod 2^``LOG2_SLOTS`` at
-``CHn_RING_BASE + s * N_r * 4``, one 32-bit raw sample per cell. After every
+``CHn_RING_BASE``. Pulse count c goes to slot s = c mod 2^``LOG2_SLOTS``. In
+the RD build the slot is at ``CHn_RING_BASE + s * N_r * 4``, one 32-bit raw
+sample per cell (the CS layout follows below). After every
 write of the slot's samples has its B response, the channel writes the slot's
 status, two 32-bit words at ``CHn_STATUS_BASE + s * 8``:
 

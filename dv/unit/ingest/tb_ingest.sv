@@ -262,7 +262,7 @@ module tb_ingest #(
     ctl.pend_last[ch*4+k] <= count;
     ctl.pend_channel[ch*4+k] <= 1'(ch);
     ctl.pend_valid[ch*4+k] <= 1'b1;
-    model_of(ch).set_pending(count);
+    model_of(ch).set_pending(ch * 4 + k, count);
     repeat (3) @(posedge clk);
   endtask
 
@@ -435,11 +435,19 @@ module tb_ingest #(
           1: send(ch, c - $urandom_range(3, 1), n_r);
           2: send(ch, c++, $urandom_range(n_r - 1));
           3: send(ch, c++, n_r + $urandom_range(40, 1));
+          4, 5: begin
+            // A job whose last pulse is two or three counts ahead, not in lane 3
+            bit [31:0] last = c + 32'd2;
+            if (last[1:0] == 2'd3) last++;
+            if (CS) set_pending(ch, 2 + k % 2, last);
+            send(ch, c++, n_r);
+          end
           default: send(ch, c++, n_r);
         endcase
       end
       send(ch, c++, n_r);
       settle(ch, "random mix");
+      if (CS) clear_pending(ch);
     end
 
     // Counts across the 32-bit wrap, with a gap over it
@@ -556,6 +564,12 @@ module tb_ingest #(
       end
     join
 
+    if (CS) begin
+      $display("early group writes for pending jobs: %0d and %0d", u_dig0.model.early_writes,
+               u_dig1.model.early_writes);
+      check(u_dig0.model.early_writes > 4 && u_dig1.model.early_writes > 4,
+            "early group writes for pending jobs were exercised");
+    end
     check(u_mem0.violations == 0 && u_mem1.violations == 0, "memory model saw no protocol error");
     check(
         u_order0.violations == 0 && u_order1.violations == 0

@@ -70,7 +70,9 @@ package tb_ingest_model_pkg;
     bit open_written[$];
     bit [3:0] open_flags[$];
     bit [31:0] open_data[4][$];
-    bit [31:0] pending_last[$];
+    bit [31:0] pending_last[int];
+    bit filling;
+    int early_writes;
 
     function new();
       reset();
@@ -165,22 +167,27 @@ package tb_ingest_model_pkg;
       open_written.push_back(written);
       open_flags.push_back(flags);
       open_data[lane] = pulse_data;
-      foreach (pending_last[i])
-      if (pending_last[i] == count) begin
-        commit();
-        return;
-      end
       if (lane == 3) commit();
+      else if (!filling) check_pending();
+    endfunction
+
+    // Between pulses the open group is written if it holds a pending count
+    function void check_pending();
+      foreach (pending_last[i]) begin
+        foreach (open_count[j]) begin
+          if (open_count[j] == pending_last[i]) begin
+            early_writes++;
+            commit();
+            return;
+          end
+        end
+      end
     endfunction
 
     // A pending job's last count: the open group is written if it holds it
-    function void set_pending(bit [31:0] count);
-      pending_last.push_back(count);
-      foreach (open_count[i])
-      if (open_count[i] == count) begin
-        commit();
-        return;
-      end
+    function void set_pending(int index, bit [31:0] count);
+      pending_last[index] = count;
+      if (!in_packet) check_pending();
     endfunction
 
     function void write_slot(bit [31:0] count, bit [3:0] flags);
@@ -230,11 +237,13 @@ package tb_ingest_model_pkg;
           gap_events++;
           gap_pulses += ahead;
           first_missing = expect_count;
+          filling = 1;
           for (bit [31:0] i = 0; i < ahead; i++) begin
             pulse_data.delete();
             if (has_room(expect_count + i)) write_slot(expect_count + i, FLAG_ZERO_FILLED);
             else drop(expect_count + i);
           end
+          filling = 0;
         end else if (!ahead[31] || (-ahead) > dup_window) begin
           resyncs++;
           if (cs) commit();

@@ -118,6 +118,8 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-ctl` | `lip_ingest`, LOG2_N = 10 | 65,708 | +1,031.4 ps |
 | `synth-ctl` | `lip_out`, LOG2_N = 10 | 35,294 | +701.2 ps |
 | `synth-ctl` | `lip_dce`, LOG2_N = 10 and 14 | 23,081 and 19,992 | +920.2 and +934.2 ps |
+| `synth-ctl CTL_SYN_BUILD=1` | `lip_ingest`, CS build, LOG2_N = 10 and 14 | 81,089 and 81,714 (at 14 the gather buffers are 64 `fakeram7_2048x39`) | +853.3 and +865.3 ps |
+| `synth-ctl CTL_SYN_BUILD=1` | `lip_dce`, CS build, LOG2_N = 10 | 28,768 | +951.4 ps |
 | `synth-ctl` | `lip_seq`, LOG2_N = 10 and 14 | 47,415 and 48,375 | +301.1 and +334.5 ps |
 | `synth-ctl` | `lip_csr`, LOG2_N = 10 and 14 | 9,212 and 8,998 | +540.0 and +458.1 ps |
 
@@ -141,9 +143,8 @@ is waived as equivalent after reset, with the reason in
   job list driven by the testbench, not from `lip_seq`.
 - `make lint` and `make elab` cover the RD build only. The CS modes of
   `lip_ingest` and `lip_dce` were linted with Verilator `-Wall` at unit level
-  by hand, and neither has been synthesized or timed. The CS gather buffer
-  (four one-port RAMs of 8,192 x 64 bits per channel at full size) has not
-  been through macro mapping.
+  by hand and synthesized alone (`synth-ctl CTL_SYN_BUILD=1`), but not yet
+  elaborated or timed inside a CS `lip_top`.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
