@@ -143,10 +143,10 @@ other cycle, and the drain reads at most every other cycle. When the two meet
 on one lane, the read takes the port and the write waits one cycle in a
 holding register, as in the write-combining buffer of the corner turn. The
 drain decides a read one cycle before it reaches the RAMs, so the enables and
-addresses of the macros come from registers. An
-odd-length pulse whose last word would follow a write in the next cycle waits
-one cycle at its last sample, so writes never come back to back. A pulse cut
-by ``ENABLE`` after an even cell writes that cell alone.
+addresses of the macros come from registers. An odd-length pulse whose last
+word would follow a write in the next cycle waits one cycle at its last
+sample, so writes never come back to back. A pulse cut by ``ENABLE`` after an
+even cell writes that cell alone.
 
 The buffer holds only the sample data. Everything else about a lane lives in
 registers: whether it is written, whether it is a zero fill, its sample count
@@ -169,16 +169,13 @@ over once the cut pulse is finished.
 
 A received pulse on lane 3 is handed over at its header, before its samples.
 The drain then follows the pulse, reading cell pair cp once the gather has
-written cell pair cp + 1 or the pulse has ended. This gives the drain the
-whole next group (about 4 N_r cycles) to write N_r/2 beats, instead of the
-time of one pulse, so W backpressure is absorbed without stopping the stream.
+written cell pair cp + 1 or the pulse has ended. The drain therefore starts
+about N_r cycles ahead of the first pulse of the next group, instead of
+level with it, and W backpressure is absorbed without stopping the stream.
 
 A hand-over waits until the drain has finished the group before. A write into
 the buffer of cell pair cp of the next group waits while the drain has not yet
-read cell pair cp, so the buffer acts as a FIFO per cell pair. At the peak of
-one sample per cycle the drain starts at the header of lane 3, and lane 0 of
-the next group reaches cell pair cp about N_r cycles later than lane 3 did, so
-it waits only when the drain has fallen that far behind.
+read cell pair cp, so the buffer acts as a FIFO per cell pair.
 
 Drain and writes
 ^^^^^^^^^^^^^^^^
@@ -189,13 +186,13 @@ with its block address and the strobes of the written lanes. A group with no
 written lane skips the walk. After the last cell pair the group's record
 (counts, flags, written lanes and the highest count) goes to the writer.
 
-``lip_ingest_cs_wr`` issues an AW for every beat whose AW is at the head of its
-queue and sends W beats in AW order. A status beat is issued once the record
-at the head of the queue has its block beats answered, and it has priority
-over block beats. Up to 64 writes wait for their B responses, which covers 250
-cycles of latency at 0.25 beats per cycle. ``LAST_COUNT`` follows the status
-beat responses, and a record without a written lane finishes when it reaches
-the head with no status beat in flight.
+``lip_ingest_cs_wr`` issues one AW per beat and queues the W beat when its
+AW is accepted, so W beats follow AW order. A status beat is issued once the
+record at the head of the queue has its block beats answered, and it has
+priority over block beats. Up to 64 writes wait for their B responses, which
+covers 250 cycles of latency at 0.25 beats per cycle. ``LAST_COUNT`` follows
+the status beat responses, and a record without a written lane finishes when
+it reaches the head with no status beat in flight.
 
 Rates
 ^^^^^
