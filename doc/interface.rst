@@ -876,3 +876,7 @@ Where requests can meet on one resource, the outcome is:
        for a pulse and a firmware write in the same cycle
    * - two SUBMITs in one CMD write
      - not possible, SUBMIT is one bit
+   * - CS build: a job is submitted, or its last pulse is gathered, while the
+       next pulse of the same group arrives
+     - the next pulse joins either the early group write or the one after
+       it; the ring and status records end the same
