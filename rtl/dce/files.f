@@ -1,1 +1,2 @@
+rtl/dce/lip_dce_pair.sv
 rtl/dce/lip_dce.sv
