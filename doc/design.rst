@@ -131,6 +131,12 @@ segment, pulses P0 to P0 + N_p - 1.
 that lie outside the segment (the first and last blocks when P0 is not a
 multiple of 4) are not tapped.
 
+In pass A ``lip_dce`` keeps the previous pulse in a line RAM and adds each
+block's sum into an accumulator RAM once per pulse. In S1 the previous pulse
+of each lane is the beat before, and the 32 cell pairs of a 64-cell block
+arrive one after the other, so ``lip_dce_pair`` keeps one running pair and
+writes it once per block. The CS build has no line RAM.
+
 Pass C group order. Group g covers Doppler bins 4g to 4g+3 over the valid
 range cells. Each beat carries two adjacent cells of one bin, lane 0 cell 2cp
 and lane 1 cell 2cp+1, and the beats run bin 4g, 4g+1, 4g+2, 4g+3 for cell
