@@ -119,7 +119,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-ctl` | `lip_out`, LOG2_N = 10 | 35,294 | +701.2 ps |
 | `synth-ctl` | `lip_dce`, LOG2_N = 10 and 14 | 23,081 and 19,992 | +920.2 and +934.2 ps |
 | `synth-ctl CTL_SYN_BUILD=1` | `lip_ingest`, CS build, LOG2_N = 10 and 14 | 81,089 and 81,714 (at 14 the gather buffers are 64 `fakeram7_2048x39`) | +853.3 and +865.3 ps |
-| `synth-ctl CTL_SYN_BUILD=1` | `lip_dce`, CS build, LOG2_N = 10 | 28,768 | +951.4 ps |
+| `synth-ctl CTL_SYN_BUILD=1` | `lip_dce`, CS build, LOG2_N = 10 | 28,722 | +910.3 ps |
 | `synth-ctl` | `lip_seq`, LOG2_N = 10 and 14 | 47,415 and 48,375 | +301.1 and +334.5 ps |
 | `synth-ctl` | `lip_csr`, LOG2_N = 10 and 14 | 9,212 and 8,998 | +540.0 and +458.1 ps |
 
