@@ -112,6 +112,11 @@ padded with zeros and flagged PADDED, and ``SHORT`` counts one. Samples beyond
 N_r are discarded, the pulse is flagged TRUNCATED and ``LONG`` counts one.
 SAMPLES and the mean and power sums cover the samples written to the ring
 from received pulses, so neither padding nor samples beyond N_r count.
+``PULSES``, ``SAMPLES``, ``SHORT``, ``LONG`` and the sums count a pulse when
+its header outcome writes it and the overflow check lets it into the ring,
+whatever the write responses. A duplicate, a pulse dropped for overflow and
+a packet discarded after reset or enable count in none of them, and a
+zero-filled pulse counts only in ``GAP_PULSES``.
 
 Ring and slot status
 --------------------

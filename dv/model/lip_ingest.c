@@ -87,18 +87,19 @@ void lip_ingest_packet(struct lip_ingest *ingest, uint32_t count,
     ingest->synchronized = 1;
     ingest->expected = count + 1;
 
-    /* Length check, statistics over received samples only */
-    if (sample_count < length) {
+    /* Length check */
+    if (sample_count < length)
         flags |= LIP_SLOT_PADDED;
-        ingest->stats.short_pulses++;
-    } else if (sample_count > length) {
+    else if (sample_count > length)
         flags |= LIP_SLOT_TRUNCATED;
-        ingest->stats.long_pulses++;
-    }
     memcpy(cells, samples, kept * sizeof *cells);
 
-    /* Statistics over the received samples that reach the ring */
+    /* Statistics of pulses that reach the ring, received samples only */
     if (slot_free(ingest, count)) {
+        if (flags & LIP_SLOT_PADDED)
+            ingest->stats.short_pulses++;
+        if (flags & LIP_SLOT_TRUNCATED)
+            ingest->stats.long_pulses++;
         for (r = 0; r < kept; r++) {
             int64_t in_phase = (int16_t)(samples[r] & 0xFFFFu);
             int64_t quadrature = (int16_t)(samples[r] >> 16);

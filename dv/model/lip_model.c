@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "lip_fft.h"
+#include "lip_format.h"
 #include "lip_fp.h"
 #include "lip_phase.h"
 #include "lip_rcmc.h"
@@ -670,15 +671,12 @@ static int pass_output(struct lip_model *model)
     uint32_t *even = malloc(2 * pulses * sizeof *even);
     uint32_t *odd = malloc(2 * pulses * sizeof *odd);
     uint32_t *row = malloc(2 * samples * sizeof *row);
+    uint32_t *trimmed = NULL;
     unsigned pair, side, j;
 
-    if (job->format != LIP_FORMAT_SLC) {
-        fprintf(stderr, "lip_model: only the SLC output format is modelled\n");
-        free(even);
-        free(odd);
-        free(row);
-        return -1;
-    }
+    /* Power formats take the whole trimmed image */
+    if (job->format != LIP_FORMAT_SLC)
+        trimmed = malloc((size_t)2 * pairs * 2 * samples * sizeof *trimmed);
 
     model->status.nonfinite_count = 0;
     for (pair = 0; pair < pairs; pair++) {
@@ -700,9 +698,20 @@ static int pass_output(struct lip_model *model)
                 image[2 * j] = line_f64[2 * source];
                 image[2 * j + 1] = line_f64[2 * source + 1];
             }
-            write_words(model->memory, lip_job_output_address(job, cell, 0),
-                        row, 2 * samples);
+            if (trimmed)
+                memcpy(trimmed + (size_t)2 * cell * samples, row,
+                       2 * samples * sizeof *row);
+            else
+                write_words(model->memory,
+                            lip_job_output_address(job, cell, 0), row,
+                            2 * samples);
         }
+    }
+    if (trimmed) {
+        model->status.out_saturated_pixels =
+            lip_format_power(job, trimmed, model->memory);
+        model->status.out_saturated = model->status.out_saturated_pixels != 0;
+        free(trimmed);
     }
     free(even);
     free(odd);
@@ -863,9 +872,11 @@ int lip_model_pass_regions(const struct lip_model *model, enum lip_pass pass,
     case LIP_PASS_D:
         if ((int)cells > capacity)
             return -1;
-        for (r = 0; r < cells; r++) {
-            regions[count].address = lip_job_output_address(job, r, 0);
-            regions[count].bytes = (uint64_t)lip_job_output_samples(job) * 8;
+        for (r = 0; r < lip_format_rows(job); r++) {
+            regions[count].address =
+                job->out_base + (uint64_t)r * job->out_stride;
+            regions[count].bytes = (uint64_t)lip_format_pixels(job) *
+                                   lip_format_element_bytes(job);
             count++;
         }
         return count;

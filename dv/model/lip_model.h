@@ -153,6 +153,10 @@ struct lip_model_status {
 
     /* Pass C lines with a shift above 64 cells, one per shift_sat event */
     uint32_t shift_saturated_lines;
+
+    /* uint16 power pixels replaced by a bound, and the sticky OUT_SAT */
+    uint32_t out_saturated_pixels;
+    int out_saturated;
 };
 
 /*

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "lip_fft.h"
+#include "lip_format.h"
 #include "lip_fp.h"
 #include "lip_ingest.h"
 #include "lip_interp_table.h"
@@ -1146,6 +1147,81 @@ static int dump_sincos(const char *directory)
     return 0;
 }
 
+/* Detected power: the worked example and the uint16 bounds of the specification */
+static void test_format(void)
+{
+    static const int parts[2][8][2] = {
+        {{1, 2}, {3, 0}, {0, -1}, {5, 5}, {5, 5}, {5, 5}, {9, 9}, {9, 9}},
+        {{2, 2}, {-1, 1}, {4, 0}, {1, 1}, {1, 1}, {1, 1}, {9, 9}, {9, 9}}};
+    struct lip_sparse_memory *sparse = lip_sparse_memory_new();
+    struct lip_memory memory = lip_sparse_memory_port(sparse);
+    struct lip_job job;
+    uint32_t image[2 * 2 * 8];
+    uint32_t saturated_pixels;
+    int saturated;
+    unsigned r, j;
+
+    memset(&job, 0, sizeof job);
+    job.log2_nr = 2;
+    job.chirp_length = 2;
+    job.log2_np = 3;
+    job.looks_range = 2;
+    job.looks_azimuth = 3;
+    job.out_scale = 0x3F000000u;
+    job.out_base = 0x1000;
+    job.out_stride = 64;
+    for (r = 0; r < 2; r++)
+        for (j = 0; j < 8; j++) {
+            image[2 * (8 * r + j)] = lip_fp_from_int(parts[r][j][0]);
+            image[2 * (8 * r + j) + 1] = lip_fp_from_int(parts[r][j][1]);
+        }
+
+    job.format = LIP_FORMAT_POWER_FP32;
+    check_true("power rows", lip_format_rows(&job) == 1, lip_format_rows(&job));
+    check_true("power pixels", lip_format_pixels(&job) == 2,
+               lip_format_pixels(&job));
+    saturated_pixels = lip_format_power(&job, image, &memory);
+    check_word("binary32 pixel of the worked example",
+               lip_memory_read_word(&memory, 0x1000), 0x41A40000u);
+    check_true("binary32 never saturates", saturated_pixels == 0,
+               saturated_pixels);
+    check_word("nothing past the binary32 row",
+               lip_memory_read_word(&memory, 0x1008), 0);
+
+    job.format = LIP_FORMAT_POWER_U16;
+    job.out_base = 0x2000;
+    saturated_pixels = lip_format_power(&job, image, &memory);
+    check_word("uint16 pixels of the worked example",
+               lip_memory_read_word(&memory, 0x2000) & 0xFFFFu, 20);
+    check_true("worked example does not saturate", saturated_pixels == 0,
+               saturated_pixels);
+
+    /* Rounding and bounds */
+    saturated = 0;
+    check_word("21.5 to 22", lip_format_u16(0x41AC0000u, &saturated), 22);
+    check_word("65,535.49 to 65,535",
+               lip_format_u16(lip_fp_from_double(65535.49), &saturated),
+               65535);
+    check_word("-0.25 to 0", lip_format_u16(0xBE800000u, &saturated), 0);
+    check_true("no saturation inside the range", saturated == 0, saturated);
+    check_word("65,535.5 to 65,535",
+               lip_format_u16(lip_fp_from_double(65535.5), &saturated),
+               65535);
+    check_true("65,535.5 saturates", saturated == 1, saturated);
+    saturated = 0;
+    check_word("NaN to 65,535", lip_format_u16(LIP_FP_QNAN, &saturated),
+               65535);
+    check_true("NaN saturates", saturated == 1, saturated);
+    saturated = 0;
+    check_word("-1 to 0", lip_format_u16(0xBF800000u, &saturated), 0);
+    check_true("-1 saturates", saturated == 1, saturated);
+    saturated = 0;
+    check_word("100,000 to 65,535",
+               lip_format_u16(0x47C35000u, &saturated), 65535);
+    check_true("100,000 saturates", saturated == 1, saturated);
+    lip_sparse_memory_free(sparse);
+}
+
 int main(int argc, char **argv)
 {
     if (argc > 2 && strcmp(argv[1], "--dump-fft") == 0)
@@ -1164,6 +1240,7 @@ int main(int argc, char **argv)
     test_rcmc_constant();
     test_rcmc_random();
     test_rcmc_pass();
+    test_format();
     printf("model: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }

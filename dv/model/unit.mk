@@ -6,7 +6,7 @@ MODEL_CFLAGS := -O2 -std=c99 -Wall -Wextra -ffp-contract=off -Idv/model
 # Library sources, also compiled into the top-level testbench
 LIP_MODEL_SOURCES := $(addprefix dv/model/,lip_fp.c lip_fft.c lip_model.c \
 	lip_phase.c lip_rcmc.c lip_geometry.c lip_scene.c lip_measure.c \
-	lip_ingest.c)
+	lip_ingest.c lip_format.c)
 LIP_MODEL_HEADERS := $(wildcard dv/model/*.h)
 
 .PHONY: test-model

@@ -5,6 +5,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "lip_format.h"
+#include "lip_fp.h"
 #include "lip_geometry.h"
 #include "lip_measure.h"
 #include "lip_model.h"
@@ -365,4 +367,89 @@ double tb_chain_figure(const char *name)
     if (length == 4 && !strncmp(name, "islr", 4))
         return cut->islr_db;
     return NAN;
+}
+
+/* Output format of the job set up last, before it runs */
+void tb_chain_format(int format, int looks_range, int looks_azimuth,
+                     int scale)
+{
+    job.format = format;
+    job.looks_range = looks_range;
+    job.looks_azimuth = looks_azimuth;
+    job.out_scale = (uint32_t)scale;
+    job.out_stride =
+        (lip_format_pixels(&job) * lip_format_element_bytes(&job) + 63) / 64 *
+        64;
+    if (model_ready)
+        model.job = job;
+}
+
+/*
+ * Mean power of the SLC samples, from a scratch run of passes R to C on the
+ * model memory. The job's own model reruns those passes from the ring, so
+ * the scratch results are simply overwritten.
+ */
+double tb_chain_mean_power(void)
+{
+    static const enum lip_pass passes[] = {LIP_PASS_R, LIP_PASS_A, LIP_PASS_W,
+                                           LIP_PASS_B, LIP_PASS_C};
+    struct lip_model scratch;
+    unsigned pulses = lip_job_pulses(&job);
+    size_t count = (size_t)lip_job_valid_cells(&job) * pulses;
+    double *work, sum = 0.0;
+    size_t i;
+
+    if (!model_ready || lip_model_init(&scratch, &job, &channel, &model_memory))
+        return -1.0;
+    for (i = 0; i < sizeof passes / sizeof passes[0]; i++)
+        if (lip_model_run_pass(&scratch, passes[i])) {
+            lip_model_free(&scratch);
+            return -1.0;
+        }
+    work = malloc(2 * count * sizeof *work);
+    lip_model_read_work(&scratch, &model_memory, work);
+    for (i = 0; i < 2 * count; i++)
+        sum += work[i] * work[i];
+    free(work);
+    lip_model_free(&scratch);
+
+    /* Parseval with the 1/N of the inverse FFT */
+    return sum / (double)count / (double)pulses;
+}
+
+/* Binary32 word of a double, for the scale register */
+int tb_chain_float_word(double value)
+{
+    return (int)lip_fp_from_double(value);
+}
+
+int tb_chain_out_saturated(void)
+{
+    return model_ready ? (int)model.status.out_saturated_pixels : -1;
+}
+
+/* A pattern over an area of both memories, so stray writes show */
+void tb_chain_fill(long long address, long long bytes, int value)
+{
+    long long offset;
+
+    for (offset = 0; offset + 4 <= bytes; offset += 4)
+        write_both((uint64_t)(address + offset), (uint32_t)value);
+}
+
+/* Words that differ between the memories over an area */
+long long tb_chain_compare_area(long long address, long long bytes)
+{
+    struct lip_mismatch first;
+    uint64_t bad = lip_model_compare_region(&model_memory, tb_mem_port(),
+                                            (uint64_t)address,
+                                            (uint64_t)bytes, &first);
+
+    if (bad)
+        printf("area at 0x%010llx: %llu words differ, first at 0x%010llx: "
+               "expected 0x%08x, seen 0x%08x\n",
+               (unsigned long long)address, (unsigned long long)bad,
+               (unsigned long long)first.address, first.expected,
+               first.actual);
+    return (long long)bad;
 }

@@ -64,6 +64,50 @@ package tb_pkg;
   import "DPI-C" function int tb_chain_slot_bad();
   import "DPI-C" function int tb_chain_measure(input int point);
   import "DPI-C" function real tb_chain_figure(input string name);
+  import "DPI-C" function void tb_chain_format(
+    input int format,
+    input int looks_range,
+    input int looks_azimuth,
+    input int scale
+  );
+  import "DPI-C" function real tb_chain_mean_power();
+  import "DPI-C" function int tb_chain_float_word(input real value);
+  import "DPI-C" function int tb_chain_out_saturated();
+  import "DPI-C" function void tb_chain_fill(
+    input longint address,
+    input longint bytes,
+    input int value
+  );
+  import "DPI-C" function longint tb_chain_compare_area(
+    input longint address,
+    input longint bytes
+  );
+
+  // Ingest reference of the statistics test
+  import "DPI-C" function void tb_ingest_init(
+    input int channel,
+    input int log2_nr,
+    input int log2_slots,
+    input longint ring_base,
+    input longint status_base,
+    input int gap_limit,
+    input int dup_window
+  );
+  import "DPI-C" function void tb_ingest_release(
+    input int channel,
+    input int point
+  );
+  import "DPI-C" function void tb_ingest_unsync(input int channel);
+  import "DPI-C" function void tb_ingest_packet(
+    input int channel,
+    input int count,
+    input int length
+  );
+  import "DPI-C" function longint tb_ingest_stat(
+    input int channel,
+    input string name
+  );
+  import "DPI-C" function longint tb_ingest_compare(input int channel);
 
   // Pattern sample of pulse count and index, different per channel
   function automatic logic [31:0] pattern_sample(int channel, logic [31:0] count, int index);

@@ -248,6 +248,9 @@ module tb_top;
     `include "test_chain.svh"
     `include "test_queue.svh"
     `include "test_reset.svh"
+    `include "test_stats.svh"
+    `include "test_corner.svh"
+    `include "test_format.svh"
   endclass
 
   tb_bench bench;
@@ -314,6 +317,13 @@ module tb_top;
       "rate": bench.test_rate();
       "queue": bench.test_queue();
       "reset": bench.test_reset();
+      "stats": bench.test_stats();
+      "sizes": bench.test_sizes(12);
+      "large": bench.test_sizes(14);
+      "read_error": bench.test_read_error();
+      "abort_reads": bench.test_abort_reads();
+      "power3x5": bench.test_power(1, 3, 5);
+      "power8x8": bench.test_power(2, 8, 8);
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

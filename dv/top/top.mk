@@ -2,7 +2,7 @@
 TB_BUILD := $(BUILD_DIR)/tb
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_SV := $(addprefix dv/top/,tb_pkg.sv tb_apb.sv tb_axi_mem.sv tb_digitizer.sv tb_top.sv)
-TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c)
+TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_ingest.c)
 TB_MODEL_C := $(filter-out %_test.c %_check.c,$(wildcard dv/model/*.c))
 TB_LIB := $(TB_BUILD)/libtb.a
 TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) \
@@ -47,6 +47,17 @@ $(eval $(call TB_TEST,point2k,18))
 $(eval $(call TB_TEST,random2k,19))
 $(eval $(call TB_TEST,queue,16))
 $(eval $(call TB_TEST,reset,17))
+$(eval $(call TB_TEST,stats,21))
+$(eval $(call TB_TEST,sizes,22))
+$(eval $(call TB_TEST,read_error,23))
+$(eval $(call TB_TEST,abort_reads,24))
+
+# The 16,384-point job after a 1,024-point one takes too long for make test,
+# which runs the same sequence up to 4,096 points (test-top-sizes)
+.PHONY: test-top-large
+test-top-large: $(TB_BIN)
+	cd $(TB_BUILD) && set -o pipefail && \
+		$(TB_BIN) $(SIM_ARGS) +verilator+seed+25 +test=large +seed=25 | tee large.log
 
 .PHONY: tb
 tb: $(TB_BIN)
