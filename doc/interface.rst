@@ -465,7 +465,7 @@ Job staging bank, written by firmware before SUBMIT:
      - Doppler centroid results
    * - 0x144
      - JOB_OUT_SCALE
-     - binary32 scale of the uint16 power format
+     - binary32 factor of both power formats, applied once per pixel
    * - 0x148, 0x14C
      - JOB_AUX_BASE_LO, _HI
      - auxiliary buffer of the CS program
@@ -580,11 +580,16 @@ first failing check gives the reason:
      - AZ_START is below N_p
    * - BAD_FORMAT
      - 11
-     - FORMAT is a format the build supports (SLC only in both builds for now)
+     - FORMAT is 0, 1 or 2 (both builds write every format)
+   * - BAD_LOOKS
+     - 6
+     - LOOKS_RG and LOOKS_AZ are both 1 when FORMAT is SLC (the power
+       formats take any looks from 1 to 8 per axis)
    * - BAD_ALIGN
      - 5
      - every base is 64-byte aligned, OUT_STRIDE is a multiple of 64 and at
-       least (N_p - L_sa) * 8
+       least floor((N_p - L_sa) / LOOKS_AZ) * e, with e = 8 for SLC, 4 for
+       power binary32 and 2 for power uint16
    * - RELEASED
      - 8
      - (P0 - RP) mod 2^32 < 2^31 for the job's channel
@@ -670,11 +675,78 @@ real part at the lower address.
        at work base + (cp * N_p/4 + pq) * 64; sample (cell 2cp + a,
        pulse 4pq + b) at block + (2b + a) * 8
    * - output image
-     - range cell r at out base + r * OUT_STRIDE, azimuth sample j at
-       + j * 8, for r below N_r - N_c and j below N_p - L_sa
+     - row R at out base + R * OUT_STRIDE, pixel J at + J * e, with the
+       rows, pixels and element size e of the job's format (see Output
+       formats)
 
 The work buffer takes (N_r - N_c) * N_p * 8 bytes. Only cell pairs below
 (N_r - N_c)/2 are written.
+
+Output formats
+--------------
+
+Pass D (and S3 in the CS build) writes the output image in the format that
+``JOB_CTRL.FORMAT`` selects. In every format a row holds one range cell, or one
+group of range looks, along azimuth. With N_v = N_r - N_c valid range cells,
+N_k = N_p - L_sa kept azimuth samples and L_r, L_a the looks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - FORMAT
+     - Pixel
+     - e (bytes)
+     - Rows
+     - Pixels per row
+   * - 0 SLC
+     - complex binary32, real part at the lower address
+     - 8
+     - N_v
+     - N_k
+   * - 1 power binary32
+     - binary32 detected power
+     - 4
+     - floor(N_v / L_r)
+     - floor(N_k / L_a)
+   * - 2 power uint16
+     - unsigned 16-bit detected power, scaled
+     - 2
+     - floor(N_v / L_r)
+     - floor(N_k / L_a)
+
+Pixel J of row R is at ``OUT_BASE + R * OUT_STRIDE + J * e``, little-endian.
+Azimuth index j of a range cell is the IFFT output sample (j + AZ_START) mod
+N_p, so the trim by ``AZ_START`` and the overlap L_sa act in the power formats
+exactly as in SLC. Power pixel (R, J) sums cells L_r R to L_r R + L_r - 1 and
+azimuth indices L_a J to L_a J + L_a - 1, and the range cells and azimuth
+samples left over past the last whole group are dropped. The power
+arithmetic, its order, the scaling by ``JOB_OUT_SCALE``, the rounding and
+saturation of the uint16 format and the handling of NaN and infinity are
+given bit-true in the arithmetic specification under Detected power. SLC
+takes one look per axis.
+
+``OUT_BASE`` is 64-byte aligned, and ``OUT_STRIDE`` must be a multiple of 64
+and at least the row length, pixels per row times e. SUBMIT checks both (see
+Jobs), so every row starts on a 64-byte boundary and rows never overlap.
+
+Each row is written with INCR bursts of whole 64-byte blocks (two beats) of
+ID 3, up to 16 beats each, never across a 4 KB boundary. Every byte of every
+row is written exactly once, and no byte outside the rows is written. When
+a row's length is not a multiple of 64 bytes, its final block carries the
+last pixels with their strobes set and every byte past the row end with its
+strobe low, and a beat of that block may have no strobe set at all. For
+example a uint16 row of 49 pixels (N_k = 248, L_a = 5) takes 98 bytes: the
+first block is written whole, and in the second block the first beat has
+strobes 0 and 1 set (pixel 48) and the second beat has none. The cut of a
+row into bursts and the order of the bursts are free, and a row may be
+written in two parts when ``AZ_START`` wraps it.
+
+The output pass takes two samples per cycle in every format and with any
+looks. A power format adds no stall on the stream that the SLC format does
+not have.
+
+A uint16 pixel that saturates sets ``DONE_STATUS.OUT_SAT`` for the job. The
+SLC and power binary32 formats never set it.
 
 Doppler centroid results
 ------------------------
@@ -741,11 +813,15 @@ record, and ERR_RESP and the address belong to the first. ABORTED is set when
 ABORT stopped the job, also when an error response arrived in the same
 cycle.
 
-A non-finite sample reaching the output is written as it is and counted in
+A non-finite sample reaching the output pass is counted in
 ``DONE_NONFINITE``, once per complex sample whose real or imaginary part is an
-infinity or a NaN. A slot whose status word does not show the expected count
-with no flags is counted in ``DONE_SLOT_BAD`` and sets SLOT_BAD. Neither stops
-the job.
+infinity or a NaN. The count covers every valid range cell at every kept
+azimuth index (below N_p - L_sa), whatever the format and the looks. The SLC
+format writes such a sample as it is, and the power formats take it into the
+sum as the arithmetic specification describes. A uint16 pixel that saturates
+sets OUT_SAT. A slot whose status word does not show the expected count with
+no flags is counted in ``DONE_SLOT_BAD`` and sets SLOT_BAD. None of these
+stops the job.
 
 Meeting points
 --------------
