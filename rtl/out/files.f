@@ -1,3 +1,6 @@
+rtl/out/lip_out_delay.sv
+rtl/out/lip_out_u16.sv
+rtl/out/lip_out_power.sv
 rtl/out/lip_out_pack.sv
 rtl/out/lip_out_wr.sv
 rtl/out/lip_out.sv

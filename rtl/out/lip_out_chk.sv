@@ -33,10 +33,12 @@ module lip_out_chk
       in_tag
   ));
 
-  // Only SLC is built
-  a_slc_only :
+  // Submission lets only the three formats through, and SLC with one look
+  a_format_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl.start && (ctl.pass == PASS_D || ctl.pass == PASS_S3) |-> ctl.prm.out_fmt == FMT_SLC);
+      ctl.start && (ctl.pass == PASS_D || ctl.pass == PASS_S3) |->
+      ctl.prm.out_fmt != 2'd3 &&
+      (ctl.prm.out_fmt != FMT_SLC || (ctl.prm.looks_rg_m1 == '0 && ctl.prm.looks_az_m1 == '0)));
 
   a_eop_ends_line :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_eop |-> in_last);

@@ -1,47 +1,70 @@
-// Packs the kept samples of one output row into 64-byte blocks with a strobe
-// per sample, and cuts the blocks into bursts at run ends, 4 KB boundaries
-// and MAX_BLOCKS. A burst descriptor is pushed with the burst's last block.
+// Packs the elements of one output row into 64-byte blocks of 16-bit units
+// with a strobe per unit, and cuts the blocks into bursts at run ends, 4 KB
+// boundaries and MAX_BLOCKS. A burst descriptor is pushed with the burst's
+// last block. Elements are 1, 2 or 4 units and aligned to their size.
 module lip_out_pack
   import lip_pkg::*;
 #(
     parameter int MAX_BLOCKS = 8,
-    parameter int SAMPLES_PER_BLOCK = 8
+    parameter int UNITS_PER_BLOCK = 32,
+    parameter int UNIT_W = 16
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
     input logic sample_valid,
-    input cplx_t sample,
-    input logic [2:0] position,
+    input logic [4*UNIT_W-1:0] sample,
+    input logic [1:0] size,
+    input logic [$clog2(UNITS_PER_BLOCK)-1:0] position,
     input logic run_end,
     input addr_t block_addr,
 
     output logic block_valid,
-    output logic [SAMPLES_PER_BLOCK-1:0][CPLX_W-1:0] block_data,
-    output logic [SAMPLES_PER_BLOCK-1:0] block_strobe,
+    output logic [UNITS_PER_BLOCK-1:0][UNIT_W-1:0] block_data,
+    output logic [UNITS_PER_BLOCK-1:0] block_strobe,
     output logic burst_valid,
     output addr_t burst_addr,
     output axi_len_t burst_len
 );
 
   localparam int BLOCK_COUNT_W = $clog2(MAX_BLOCKS + 1);
+  localparam int POSITION_W = $clog2(UNITS_PER_BLOCK);
 
-  logic [SAMPLES_PER_BLOCK-1:0][CPLX_W-1:0] data_q;
-  logic [SAMPLES_PER_BLOCK-1:0] strobe_q;
+  logic [UNITS_PER_BLOCK-1:0][UNIT_W-1:0] data_q;
+  logic [UNITS_PER_BLOCK-1:0] strobe_q;
+  logic [UNITS_PER_BLOCK-1:0] hit;
+  logic [POSITION_W-1:0] element_mask;
+  logic block_full;
   logic [BLOCK_COUNT_W-1:0] blocks;
   addr_t start_addr;
   logic [BLOCK_COUNT_W-1:0] blocks_next;
 
-  // Block assembly
+  // Units of the element
+  assign element_mask = ~((POSITION_W'(1) << size) - POSITION_W'(1));
+
   always_comb begin
-    block_data = data_q;
-    block_strobe = strobe_q;
-    block_data[position] = sample;
-    block_strobe[position] = 1'b1;
+    for (int unit = 0; unit < UNITS_PER_BLOCK; unit++) begin
+      hit[unit] = (POSITION_W'(unit) & element_mask) == (position & element_mask);
+    end
   end
 
-  assign block_valid = sample_valid && (position == 3'(SAMPLES_PER_BLOCK - 1) || run_end);
+  // Block assembly
+  always_comb begin
+    block_data   = data_q;
+    block_strobe = strobe_q;
+    for (int unit = 0; unit < UNITS_PER_BLOCK; unit++) begin
+      logic [1:0] part;
+      part = 2'(POSITION_W'(unit) & ~element_mask);
+      if (hit[unit]) begin
+        block_data[unit]   = sample[UNIT_W*part+:UNIT_W];
+        block_strobe[unit] = 1'b1;
+      end
+    end
+  end
+
+  assign block_full  = (position | ~element_mask) == POSITION_W'(UNITS_PER_BLOCK - 1);
+  assign block_valid = sample_valid && (block_full || run_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -49,12 +72,12 @@ module lip_out_pack
     end else if (block_valid) begin
       strobe_q <= '0;
     end else if (sample_valid) begin
-      strobe_q[position] <= 1'b1;
+      strobe_q <= block_strobe;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sample_valid) data_q[position] <= sample;
+    if (sample_valid) data_q <= block_data;
   end
 
   // Burst cuts

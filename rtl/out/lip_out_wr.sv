@@ -7,14 +7,15 @@ module lip_out_wr
 #(
     parameter int BLOCK_DEPTH = 16,
     parameter int BURST_DEPTH = 8,
-    parameter int SAMPLES_PER_BLOCK = 8
+    parameter int SAMPLES_PER_BLOCK = 8,
+    parameter int ELEM_W = CPLX_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
 
     input logic [1:0] block_valid,
-    input logic [1:0][SAMPLES_PER_BLOCK-1:0][CPLX_W-1:0] block_data,
+    input logic [1:0][SAMPLES_PER_BLOCK-1:0][ELEM_W-1:0] block_data,
     input logic [1:0][SAMPLES_PER_BLOCK-1:0] block_strobe,
     input logic [1:0] burst_valid,
     input addr_t [1:0] burst_addr,
@@ -27,9 +28,10 @@ module lip_out_wr
     lip_wr_if.src wr
 );
 
-  localparam int BLOCK_W = SAMPLES_PER_BLOCK * (CPLX_W + 1);
+  localparam int BLOCK_W = SAMPLES_PER_BLOCK * (ELEM_W + 1);
   localparam int ORDER_DEPTH = 4;
-  localparam int SAMPLES_PER_BEAT = BEAT_BYTES / (CPLX_W / 8);
+  localparam int ELEM_BYTES = ELEM_W / 8;
+  localparam int SAMPLES_PER_BEAT = BEAT_BYTES / ELEM_BYTES;
   localparam int OUTSTANDING_W = 10;
 
   typedef struct packed {
@@ -44,7 +46,7 @@ module lip_out_wr
 
   typedef struct packed {
     logic [SAMPLES_PER_BLOCK-1:0] strobe;
-    logic [SAMPLES_PER_BLOCK-1:0][CPLX_W-1:0] data;
+    logic [SAMPLES_PER_BLOCK-1:0][ELEM_W-1:0] data;
   } block_t;
 
   logic [1:0] block_in_ready;
@@ -162,8 +164,8 @@ module lip_out_wr
     wr.w_valid = order_out_valid && block_out_valid[order_out.lane];
     wr.w_last  = beat == order_out.len;
     for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
-      wr.w_data[CPLX_W*s+:CPLX_W] = head.data[SAMPLES_PER_BEAT*half+s];
-      wr.w_strb[8*s+:8] = {8{head.strobe[SAMPLES_PER_BEAT*half+s]}};
+      wr.w_data[ELEM_W*s+:ELEM_W] = head.data[SAMPLES_PER_BEAT*half+s];
+      wr.w_strb[ELEM_BYTES*s+:ELEM_BYTES] = {ELEM_BYTES{head.strobe[SAMPLES_PER_BEAT*half+s]}};
     end
   end
 

@@ -1,0 +1,478 @@
+// Detected power with looks. Each lane forms |x|^2, collects the L_a powers
+// of an azimuth group and sums them in a fixed chain of seven adders, and
+// the range looks are summed across lines through a RAM of partial sums
+// indexed by the azimuth group. The pipeline has a fixed latency and never
+// stalls, so lip_out holds the stream back while its queues are short of room.
+module lip_out_power
+  import lip_pkg::*;
+#(
+    parameter int LOG2_N = LOG2_N_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic [3:0] looks_az,
+    input logic [2:0] split,
+    input fp32_t scale,
+    input logic u16,
+
+    input logic in_valid,
+    input cplx_t [1:0] in_data,
+    input logic [2:0] in_position,
+    input logic in_hold,
+    input logic in_launch,
+    input logic in_merge,
+    input logic [LOG2_N-1:0] in_group,
+    input logic in_run_end,
+    input logic in_parity,
+    input logic [1:0] in_first,
+    input logic [1:0] in_emit,
+    input logic in_carry,
+
+    output logic [1:0] out_valid,
+    output logic [1:0][FP_W-1:0] out_value,
+    output logic [LOG2_N-1:0] out_group,
+    output logic out_run_end,
+    output logic out_parity,
+    output logic out_sat,
+    output logic busy
+);
+
+  localparam int LOOKS_MAX = 8;
+  localparam int CHAIN = LOOKS_MAX - 1;
+  localparam int POWER_LAT = FP_MUL_LAT + FP_ADD_LAT;
+  localparam int CHAIN_LAT = CHAIN * FP_ADD_LAT;
+  localparam int CONVERT_LAT = 2;
+  localparam int RANGE_LAT = RAM_RD_LAT + 2 * FP_ADD_LAT;
+  localparam int OUT_LAT = FP_MUL_LAT + CONVERT_LAT;
+  localparam int LATENCY = POWER_LAT + 1 + CHAIN_LAT + RANGE_LAT + OUT_LAT;
+  localparam int TIMER_W = $clog2(LATENCY + 1);
+
+  typedef struct packed {
+    logic [LOG2_N-1:0] group;
+    logic run_end;
+    logic parity;
+    logic [1:0] first;
+    logic [1:0] emit;
+    logic carry;
+  } group_ctl_t;
+
+  typedef struct packed {
+    logic [2:0] position;
+    logic hold;
+    logic launch;
+    logic merge;
+    group_ctl_t group;
+  } sample_ctl_t;
+
+  typedef logic [LOOKS_MAX-1:0][FP_W-1:0] looks_t;
+
+  // Power of each sample
+  logic [1:0][FP_W-1:0] square_re;
+  logic [1:0][FP_W-1:0] square_im;
+  logic [1:0][FP_W-1:0] power;
+  logic power_valid;
+  sample_ctl_t power_ctl;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_power
+    lip_fp_mul u_square_re (
+        .clk (clk),
+        .en  (1'b1),
+        .a   (in_data[lane].re),
+        .b   (in_data[lane].re),
+        .prod(square_re[lane])
+    );
+
+    lip_fp_mul u_square_im (
+        .clk (clk),
+        .en  (1'b1),
+        .a   (in_data[lane].im),
+        .b   (in_data[lane].im),
+        .prod(square_im[lane])
+    );
+
+    lip_fp_add u_sum (
+        .clk(clk),
+        .en (1'b1),
+        .a  (square_re[lane]),
+        .b  (square_im[lane]),
+        .sum(power[lane])
+    );
+  end
+
+  lip_out_delay #(
+      .WIDTH (1),
+      .LENGTH(POWER_LAT),
+      .RESET (1'b1)
+  ) u_power_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(flush),
+      .in(in_valid),
+      .out(power_valid)
+  );
+
+  lip_out_delay #(
+      .WIDTH($bits(sample_ctl_t)),
+      .LENGTH(POWER_LAT)
+  ) u_power_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in({in_position, in_hold, in_launch, in_merge, in_group, in_run_end, in_parity, in_first,
+           in_emit, in_carry}),
+      .out(power_ctl)
+  );
+
+  // Group collection. The group that the start index splits has its upper
+  // part at the start of the line and its lower part at the end, so the
+  // upper part waits in a bank of its own.
+  looks_t [1:0] collect;
+  looks_t [1:0] held;
+  looks_t [1:0] gathered;
+  looks_t [1:0] launch_sums;
+  logic launch_valid;
+  group_ctl_t launch_ctl;
+
+  always_ff @(posedge clk) begin
+    if (power_valid) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (power_ctl.hold) held[lane][power_ctl.position] <= power[lane];
+        else collect[lane][power_ctl.position] <= power[lane];
+      end
+    end
+  end
+
+  // Positions past L_a add +0, which leaves every value of this path
+  // unchanged: a power is never -0 and a NaN is already the quiet NaN.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int i = 0; i < LOOKS_MAX; i++) begin
+        if (4'(i) >= looks_az) gathered[lane][i] = FP_ZERO;
+        else if (3'(i) == power_ctl.position) gathered[lane][i] = power[lane];
+        else if (power_ctl.merge && 3'(i) >= split) gathered[lane][i] = held[lane][i];
+        else gathered[lane][i] = collect[lane][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) launch_valid <= 1'b0;
+    else launch_valid <= power_valid && power_ctl.launch;
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid && power_ctl.launch) begin
+      launch_sums <= gathered;
+      launch_ctl  <= power_ctl.group;
+    end
+  end
+
+  // Azimuth looks, added in increasing azimuth index
+  logic [CHAIN:0][1:0][FP_W-1:0] chain_sum;
+  logic [1:0][FP_W-1:0] azimuth_sum;
+  logic azimuth_valid;
+  group_ctl_t azimuth_ctl;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_first
+    assign chain_sum[0][lane] = launch_sums[lane][0];
+  end
+
+  for (genvar step = 1; step <= CHAIN; step++) begin : g_chain
+    logic [1:0][FP_W-1:0] addend;
+
+    if (step == 1) begin : g_now
+      for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+        assign addend[lane] = launch_sums[lane][1];
+      end
+    end else begin : g_wait
+      logic [1:0][FP_W-1:0] waiting;
+
+      for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+        assign waiting[lane] = launch_sums[lane][step];
+      end
+
+      lip_out_delay #(
+          .WIDTH (2 * FP_W),
+          .LENGTH((step - 1) * FP_ADD_LAT)
+      ) u_wait (
+          .clk(clk),
+          .rst_n(rst_n),
+          .clear(1'b0),
+          .in(waiting),
+          .out(addend)
+      );
+    end
+
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      lip_fp_add u_add (
+          .clk(clk),
+          .en (1'b1),
+          .a  (chain_sum[step-1][lane]),
+          .b  (addend[lane]),
+          .sum(chain_sum[step][lane])
+      );
+    end
+  end
+
+  assign azimuth_sum = chain_sum[CHAIN];
+
+  lip_out_delay #(
+      .WIDTH (1),
+      .LENGTH(CHAIN_LAT),
+      .RESET (1'b1)
+  ) u_chain_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(flush),
+      .in(launch_valid),
+      .out(azimuth_valid)
+  );
+
+  lip_out_delay #(
+      .WIDTH($bits(group_ctl_t)),
+      .LENGTH(CHAIN_LAT)
+  ) u_chain_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(launch_ctl),
+      .out(azimuth_ctl)
+  );
+
+  // Range looks. The partial sum of a group that goes on into the next line
+  // waits in the accumulator at the azimuth group's address. The same
+  // address comes back a whole line later, long after its write.
+  logic [FP_W-1:0] partial;
+  logic [1:0][FP_W-1:0] range_in;
+  logic range_valid;
+  group_ctl_t range_ctl;
+  logic [FP_W-1:0] lane0_sum;
+  logic [FP_W-1:0] lane1_sum;
+  logic [FP_W-1:0] lane0_held;
+  logic [FP_W-1:0] lane1_in;
+  logic [FP_W-1:0] lane1_base;
+  logic sum_valid;
+  group_ctl_t sum_ctl;
+  group_ctl_t middle_ctl;
+
+  lip_ram_1r1w #(
+      .WIDTH(FP_W),
+      .DEPTH(1 << LOG2_N)
+  ) u_accumulator (
+      .clk(clk),
+      .we(sum_valid && sum_ctl.carry),
+      .waddr(sum_ctl.group),
+      .wdata(lane1_sum),
+      .re(azimuth_valid && !azimuth_ctl.first[0]),
+      .raddr(azimuth_ctl.group),
+      .rdata(partial)
+  );
+
+  lip_out_delay #(
+      .WIDTH (2 * FP_W),
+      .LENGTH(RAM_RD_LAT)
+  ) u_range_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(azimuth_sum),
+      .out(range_in)
+  );
+
+  lip_out_delay #(
+      .WIDTH (1),
+      .LENGTH(RAM_RD_LAT),
+      .RESET (1'b1)
+  ) u_range_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(flush),
+      .in(azimuth_valid),
+      .out(range_valid)
+  );
+
+  lip_out_delay #(
+      .WIDTH($bits(group_ctl_t)),
+      .LENGTH(RAM_RD_LAT)
+  ) u_range_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(azimuth_ctl),
+      .out(range_ctl)
+  );
+
+  // A cell that starts its range group adds to +0, which returns the cell's
+  // own sum and ignores whatever the accumulator held
+  lip_fp_add u_lane0_add (
+      .clk(clk),
+      .en (1'b1),
+      .a  (range_ctl.first[0] ? FP_ZERO : partial),
+      .b  (range_in[0]),
+      .sum(lane0_sum)
+  );
+
+  lip_out_delay #(
+      .WIDTH (FP_W),
+      .LENGTH(FP_ADD_LAT)
+  ) u_lane1_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(range_in[1]),
+      .out(lane1_in)
+  );
+
+  lip_out_delay #(
+      .WIDTH($bits(group_ctl_t)),
+      .LENGTH(FP_ADD_LAT)
+  ) u_middle_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(range_ctl),
+      .out(middle_ctl)
+  );
+
+  assign lane1_base = middle_ctl.first[1] ? FP_ZERO : lane0_sum;
+
+  lip_fp_add u_lane1_add (
+      .clk(clk),
+      .en (1'b1),
+      .a  (lane1_base),
+      .b  (lane1_in),
+      .sum(lane1_sum)
+  );
+
+  lip_out_delay #(
+      .WIDTH (FP_W),
+      .LENGTH(FP_ADD_LAT)
+  ) u_lane0_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(lane0_sum),
+      .out(lane0_held)
+  );
+
+  lip_out_delay #(
+      .WIDTH (1),
+      .LENGTH(2 * FP_ADD_LAT),
+      .RESET (1'b1)
+  ) u_sum_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(flush),
+      .in(range_valid),
+      .out(sum_valid)
+  );
+
+  lip_out_delay #(
+      .WIDTH($bits(group_ctl_t)),
+      .LENGTH(FP_ADD_LAT)
+  ) u_sum_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(middle_ctl),
+      .out(sum_ctl)
+  );
+
+  // Scale and format
+  logic [1:0][FP_W-1:0] scaled;
+  logic [1:0][FP_W-1:0] scaled_held;
+  logic [1:0][15:0] converted;
+  logic [1:0] saturated;
+  logic [1:0] pixel_valid;
+  logic [1:0] emit_valid;
+  group_ctl_t pixel_ctl;
+
+  lip_fp_mul u_scale0 (
+      .clk (clk),
+      .en  (1'b1),
+      .a   (lane0_held),
+      .b   (scale),
+      .prod(scaled[0])
+  );
+
+  lip_fp_mul u_scale1 (
+      .clk (clk),
+      .en  (1'b1),
+      .a   (lane1_sum),
+      .b   (scale),
+      .prod(scaled[1])
+  );
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_format
+    lip_out_u16 u_u16 (
+        .clk(clk),
+        .value(scaled[lane]),
+        .result(converted[lane]),
+        .saturated(saturated[lane])
+    );
+  end
+
+  lip_out_delay #(
+      .WIDTH (2 * FP_W),
+      .LENGTH(CONVERT_LAT)
+  ) u_fp32_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(scaled),
+      .out(scaled_held)
+  );
+
+  assign emit_valid = {2{sum_valid}} & sum_ctl.emit;
+
+  lip_out_delay #(
+      .WIDTH (2),
+      .LENGTH(OUT_LAT),
+      .RESET (1'b1)
+  ) u_pixel_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(flush),
+      .in(emit_valid),
+      .out(pixel_valid)
+  );
+
+  lip_out_delay #(
+      .WIDTH($bits(group_ctl_t)),
+      .LENGTH(OUT_LAT)
+  ) u_pixel_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in(sum_ctl),
+      .out(pixel_ctl)
+  );
+
+  assign out_valid = pixel_valid;
+  assign out_group = pixel_ctl.group;
+  assign out_run_end = pixel_ctl.run_end;
+  assign out_parity = pixel_ctl.parity;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_out
+    assign out_value[lane] = u16 ? {16'h0000, converted[lane]} : scaled_held[lane];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_sat <= 1'b0;
+    else out_sat <= u16 && |(pixel_valid & saturated);
+  end
+
+  // Busy until the last sample in has left
+  logic [TIMER_W-1:0] timer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) timer <= '0;
+    else if (in_valid) timer <= TIMER_W'(LATENCY);
+    else if (timer != '0) timer <= timer - TIMER_W'(1);
+  end
+
+  assign busy = timer != '0;
+
+endmodule
