@@ -19,7 +19,7 @@ module lip_out
     lip_evt_if.out evt
 );
 
-  localparam int BLOCK_DEPTH = 16;
+  localparam int BLOCK_DEPTH = 24;
   localparam int BURST_DEPTH = 16;
   localparam int UNITS_PER_BLOCK = 32;
   localparam int UNIT_W = 16;
@@ -29,6 +29,8 @@ module lip_out
   // Blocks that can still reach a lane queue after ready is sampled. SLC has
   // the beat taken and two stage registers. The power path holds 55 cycles
   // of pixels, and each run that starts or ends in them can cut a block short.
+  // A lane queue must still take a whole burst of MAX_BLOCKS below the margin,
+  // or no burst would ever be issued.
   localparam int SLC_MARGIN = 3;
   localparam int POWER_MARGIN = 12;
 

@@ -1,6 +1,6 @@
 # lip_out unit test
 OUT_BUILD := $(BUILD_DIR)/unit-out
-OUT_TB := dv/unit/ingest/tb_axi_wr_mem.sv dv/unit/out/tb_out.sv
+OUT_TB := dv/unit/ingest/tb_axi_wr_mem.sv dv/unit/out/tb_out.sv dv/unit/out/out_ref.c
 
 .PHONY: test-out
 test-out:
