@@ -101,10 +101,9 @@ module lip_out_power
     );
   end
 
-  lip_out_delay #(
+  lip_out_valid_delay #(
       .WIDTH (1),
-      .LENGTH(POWER_LAT),
-      .RESET (1'b1)
+      .LENGTH(POWER_LAT)
   ) u_power_valid (
       .clk(clk),
       .rst_n(rst_n),
@@ -118,8 +117,6 @@ module lip_out_power
       .LENGTH(POWER_LAT)
   ) u_power_ctl (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in({in_position, in_hold, in_launch, in_merge, in_group, in_run_end, in_parity, in_first,
            in_emit, in_carry}),
       .out(power_ctl)
@@ -198,8 +195,6 @@ module lip_out_power
           .LENGTH((step - 1) * FP_ADD_LAT)
       ) u_wait (
           .clk(clk),
-          .rst_n(rst_n),
-          .clear(1'b0),
           .in(waiting),
           .out(addend)
       );
@@ -218,10 +213,9 @@ module lip_out_power
 
   assign azimuth_sum = chain_sum[CHAIN];
 
-  lip_out_delay #(
+  lip_out_valid_delay #(
       .WIDTH (1),
-      .LENGTH(CHAIN_LAT),
-      .RESET (1'b1)
+      .LENGTH(CHAIN_LAT)
   ) u_chain_valid (
       .clk(clk),
       .rst_n(rst_n),
@@ -235,8 +229,6 @@ module lip_out_power
       .LENGTH(CHAIN_LAT)
   ) u_chain_ctl (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in(launch_ctl),
       .out(azimuth_ctl)
   );
@@ -254,16 +246,20 @@ module lip_out_power
   logic [FP_W-1:0] lane1_in;
   logic [FP_W-1:0] lane1_base;
   logic sum_valid;
-  group_ctl_t sum_ctl;
   group_ctl_t middle_ctl;
+  logic [LOG2_N-1:0] sum_group;
+  logic sum_run_end;
+  logic sum_parity;
+  logic [1:0] sum_emit;
+  logic sum_carry;
 
   lip_ram_1r1w #(
       .WIDTH(FP_W),
       .DEPTH(1 << LOG2_N)
   ) u_accumulator (
       .clk(clk),
-      .we(sum_valid && sum_ctl.carry),
-      .waddr(sum_ctl.group),
+      .we(sum_valid && sum_carry),
+      .waddr(sum_group),
       .wdata(lane1_sum),
       .re(azimuth_valid && !azimuth_ctl.first[0]),
       .raddr(azimuth_ctl.group),
@@ -275,16 +271,13 @@ module lip_out_power
       .LENGTH(RAM_RD_LAT)
   ) u_range_data (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in(azimuth_sum),
       .out(range_in)
   );
 
-  lip_out_delay #(
+  lip_out_valid_delay #(
       .WIDTH (1),
-      .LENGTH(RAM_RD_LAT),
-      .RESET (1'b1)
+      .LENGTH(RAM_RD_LAT)
   ) u_range_valid (
       .clk(clk),
       .rst_n(rst_n),
@@ -298,8 +291,6 @@ module lip_out_power
       .LENGTH(RAM_RD_LAT)
   ) u_range_ctl (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in(azimuth_ctl),
       .out(range_ctl)
   );
@@ -319,8 +310,6 @@ module lip_out_power
       .LENGTH(FP_ADD_LAT)
   ) u_lane1_wait (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in(range_in[1]),
       .out(lane1_in)
   );
@@ -330,8 +319,6 @@ module lip_out_power
       .LENGTH(FP_ADD_LAT)
   ) u_middle_ctl (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in(range_ctl),
       .out(middle_ctl)
   );
@@ -351,16 +338,13 @@ module lip_out_power
       .LENGTH(FP_ADD_LAT)
   ) u_lane0_wait (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in(lane0_sum),
       .out(lane0_held)
   );
 
-  lip_out_delay #(
+  lip_out_valid_delay #(
       .WIDTH (1),
-      .LENGTH(2 * FP_ADD_LAT),
-      .RESET (1'b1)
+      .LENGTH(2 * FP_ADD_LAT)
   ) u_sum_valid (
       .clk(clk),
       .rst_n(rst_n),
@@ -370,14 +354,13 @@ module lip_out_power
   );
 
   lip_out_delay #(
-      .WIDTH($bits(group_ctl_t)),
+      .WIDTH (LOG2_N + 5),
       .LENGTH(FP_ADD_LAT)
   ) u_sum_ctl (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .in(middle_ctl),
-      .out(sum_ctl)
+      .in({middle_ctl.group, middle_ctl.run_end, middle_ctl.parity, middle_ctl.emit,
+           middle_ctl.carry}),
+      .out({sum_group, sum_run_end, sum_parity, sum_emit, sum_carry})
   );
 
   // Scale and format
@@ -387,7 +370,6 @@ module lip_out_power
   logic [1:0] saturated;
   logic [1:0] pixel_valid;
   logic [1:0] emit_valid;
-  group_ctl_t pixel_ctl;
 
   lip_fp_mul u_scale0 (
       .clk (clk),
@@ -419,18 +401,15 @@ module lip_out_power
       .LENGTH(CONVERT_LAT)
   ) u_fp32_wait (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
       .in(scaled),
       .out(scaled_held)
   );
 
-  assign emit_valid = {2{sum_valid}} & sum_ctl.emit;
+  assign emit_valid = {2{sum_valid}} & sum_emit;
 
-  lip_out_delay #(
+  lip_out_valid_delay #(
       .WIDTH (2),
-      .LENGTH(OUT_LAT),
-      .RESET (1'b1)
+      .LENGTH(OUT_LAT)
   ) u_pixel_valid (
       .clk(clk),
       .rst_n(rst_n),
@@ -440,20 +419,15 @@ module lip_out_power
   );
 
   lip_out_delay #(
-      .WIDTH($bits(group_ctl_t)),
+      .WIDTH (LOG2_N + 2),
       .LENGTH(OUT_LAT)
   ) u_pixel_ctl (
       .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .in(sum_ctl),
-      .out(pixel_ctl)
+      .in({sum_group, sum_run_end, sum_parity}),
+      .out({out_group, out_run_end, out_parity})
   );
 
   assign out_valid = pixel_valid;
-  assign out_group = pixel_ctl.group;
-  assign out_run_end = pixel_ctl.run_end;
-  assign out_parity = pixel_ctl.parity;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_out
     assign out_value[lane] = u16 ? {16'h0000, converted[lane]} : scaled_held[lane];

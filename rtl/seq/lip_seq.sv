@@ -24,8 +24,8 @@ module lip_seq
   localparam log2n_t SIZE_MIN = log2n_t'(LOG2_N_MIN);
   localparam log2n_t SIZE_MAX = log2n_t'(LOG2_N);
 
-  // Output formats this build writes, indexed by out_fmt_t
-  localparam logic [3:0] FORMATS = 4'b0001;
+  // Output formats, indexed by out_fmt_t, the same in both builds
+  localparam logic [3:0] FORMATS = 4'b0111;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -206,13 +206,25 @@ module lip_seq
     count_t nr_half;
     count_t np;
     count_t np_half;
-    logic [LOG2_N_MAX+3:0] stride_min;
+    logic [1:0] element_shift;
+    logic [LOG2_N_MAX+3:0] row_bytes;
+    logic [36:0] stride_room;
     logic [5:0] low_bits;
 
     nr_half = count_t'(1) << (job.stage.log2_nr - 4'd1);
     np = count_t'(1) << job.stage.log2_np;
     np_half = count_t'(1) << (job.stage.log2_np - 4'd1);
-    stride_min = {np - job.stage.aperture, 3'b000};
+
+    // A row of floor(N_k / L_a) pixels of e bytes fits the stride S exactly
+    // when N_k * e < L_a * (S + e), which needs no divide
+    case (job.stage.out_fmt)
+      FMT_POWER_U16: element_shift = 2'd1;
+      FMT_POWER_FP32: element_shift = 2'd2;
+      default: element_shift = 2'd3;
+    endcase
+    row_bytes = (LOG2_N_MAX + 4)'(np - job.stage.aperture) << element_shift;
+    stride_room = (37'(job.stage.looks_az_m1) + 37'd1) *
+        (37'(job.stage.out_stride) + (37'd1 << element_shift));
     low_bits = job.stage.work_base[5:0] | job.stage.out_base[5:0] | job.stage.rtable_base[5:0] |
         job.stage.atable_base[5:0] | job.stage.dce_base[5:0] | job.stage.aux_base[5:0] |
         job.stage.out_stride[5:0];
@@ -230,8 +242,10 @@ module lip_seq
       stage_check = RSN_BAD_APERTURE;
     else if ({1'b0, job.stage.az_start} >= np) stage_check = RSN_BAD_TRIM;
     else if (!FORMATS[job.stage.out_fmt]) stage_check = RSN_BAD_FORMAT;
-    else if (low_bits != 6'd0 || job.stage.out_stride < 32'(stride_min))
-      stage_check = RSN_BAD_ALIGN;
+    else if (job.stage.out_fmt == FMT_SLC &&
+             (job.stage.looks_rg_m1 != '0 || job.stage.looks_az_m1 != '0))
+      stage_check = RSN_BAD_LOOKS;
+    else if (low_bits != 6'd0 || 37'(row_bytes) >= stride_room) stage_check = RSN_BAD_ALIGN;
     else stage_check = RSN_OK;
   end
 

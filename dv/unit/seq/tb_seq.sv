@@ -118,6 +118,13 @@ module tb_seq;
     endcase
   endfunction
 
+  // Bytes of one output row: floor((N_p - L_sa) / L_a) pixels of the format
+  function automatic longint row_bytes(job_prm_t prm);
+    int element = (prm.out_fmt == FMT_POWER_U16) ? 2 : (prm.out_fmt == FMT_POWER_FP32) ? 4 : 8;
+    int pixels = ((1 << prm.log2_np) - int'(prm.aperture)) / (int'(prm.looks_az_m1) + 1);
+    return longint'(pixels) * element;
+  endfunction
+
   // Submission checks in the order of the specification
   function automatic reason_t expect_reason(job_prm_t prm, log2n_t [1:0] ring_log2_nr);
     int nr = 1 << prm.log2_nr;
@@ -129,10 +136,12 @@ module tb_seq;
     if (prm.chirp_len % 4 != 0 || prm.chirp_len < 4 || prm.chirp_len > nr / 2) return RSN_BAD_CHIRP;
     if (prm.aperture % 8 != 0 || prm.aperture >= np / 2) return RSN_BAD_APERTURE;
     if (prm.az_start >= np) return RSN_BAD_TRIM;
-    if (prm.out_fmt != FMT_SLC) return RSN_BAD_FORMAT;
+    if (prm.out_fmt == 2'd3) return RSN_BAD_FORMAT;
+    if (prm.out_fmt == FMT_SLC && (prm.looks_rg_m1 != 0 || prm.looks_az_m1 != 0))
+      return RSN_BAD_LOOKS;
     if (prm.work_base % 64 != 0 || prm.out_base % 64 != 0 || prm.rtable_base % 64 != 0 ||
-        prm.atable_base % 64 != 0 || prm.dce_base % 64 != 0 || prm.out_stride % 64 != 0 ||
-        longint'(prm.out_stride) < longint'(np - prm.aperture) * 8)
+        prm.atable_base % 64 != 0 || prm.dce_base % 64 != 0 || prm.aux_base % 64 != 0 ||
+        prm.out_stride % 64 != 0 || longint'(prm.out_stride) < row_bytes(prm))
       return RSN_BAD_ALIGN;
     if (prm.p0 - model_rp[prm.channel] >= 32'h8000_0000) return RSN_RELEASED;
     if (queue.size() >= QUEUE_DEPTH) return RSN_QUEUE_FULL;
@@ -461,9 +470,51 @@ module tb_seq;
     prm.az_start = 14'd512;
     pulse_submit(prm, RSN_BAD_TRIM, "AZ_START N_p");
     prm.az_start = 14'd511;
-    prm.out_fmt  = FMT_POWER_FP32;
-    pulse_submit(prm, RSN_BAD_FORMAT, "power format");
-    prm.out_fmt  = FMT_SLC;
+    prm.out_fmt  = out_fmt_t'(2'd3);
+    pulse_submit(prm, RSN_BAD_FORMAT, "format 3");
+    prm.out_fmt = FMT_SLC;
+    prm.looks_az_m1 = 3'd1;
+    pulse_submit(prm, RSN_BAD_LOOKS, "SLC with two azimuth looks");
+    prm.looks_az_m1 = 3'd0;
+    prm.looks_rg_m1 = 3'd7;
+    pulse_submit(prm, RSN_BAD_LOOKS, "SLC with eight range looks");
+    prm.out_fmt = out_fmt_t'(2'd3);
+    pulse_submit(prm, RSN_BAD_FORMAT, "format 3 ahead of looks");
+    prm.out_fmt = FMT_SLC;
+    prm.looks_rg_m1 = 3'd0;
+    prm.dce_base = 40'h4_0000_0020;
+    prm.out_stride = 32'd0;
+    prm.looks_az_m1 = 3'd2;
+    pulse_submit(prm, RSN_BAD_LOOKS, "looks ahead of alignment");
+    prm.looks_az_m1 = 3'd0;
+    prm.dce_base = 40'h4_0000_0000;
+    prm.out_stride = 32'd2112;
+    // Power rows of floor(264 / L_a) pixels: 3 looks give 88 pixels, 352
+    // bytes in binary32 and 176 in uint16
+    prm.out_fmt = FMT_POWER_FP32;
+    prm.looks_az_m1 = 3'd2;
+    prm.looks_rg_m1 = 3'd4;
+    prm.out_stride = 32'd320;
+    pulse_submit(prm, RSN_BAD_ALIGN, "binary32 stride below 352");
+    prm.out_stride = 32'd384;
+    pulse_submit(prm, RSN_OK, "binary32 3 x 5 looks, stride 384");
+    prm.out_fmt = FMT_POWER_U16;
+    prm.out_stride = 32'd128;
+    pulse_submit(prm, RSN_BAD_ALIGN, "uint16 stride below 176");
+    prm.out_stride = 32'd192;
+    pulse_submit(prm, RSN_OK, "uint16 3 x 5 looks, stride 192");
+    // 264 / 8 = 33 pixels, 66 bytes: 64 is short and 128 fits
+    prm.looks_az_m1 = 3'd7;
+    prm.looks_rg_m1 = 3'd7;
+    prm.out_stride = 32'd64;
+    pulse_submit(prm, RSN_BAD_ALIGN, "uint16 8 looks, stride 64");
+    prm.out_stride = 32'd128;
+    pulse_submit(prm, RSN_OK, "uint16 8 x 8 looks, stride 128");
+    abort(1);
+    prm.out_fmt = FMT_SLC;
+    prm.looks_az_m1 = 3'd0;
+    prm.looks_rg_m1 = 3'd0;
+    prm.out_stride = 32'd2112;
     prm.dce_base = 40'h4_0000_0020;
     pulse_submit(prm, RSN_BAD_ALIGN, "DCE base");
     prm.dce_base   = 40'h4_0000_0000;
@@ -493,9 +544,13 @@ module tb_seq;
       prm.chirp_len = 15'($urandom_range(0, 600));
       prm.aperture = 15'(8 * $urandom_range(0, 70) + ($urandom_range(0, 7) == 0));
       prm.az_start = 14'($urandom_range(0, 1 << prm.log2_np));
-      prm.out_fmt = out_fmt_t'($urandom_range(0, 15) == 0 ? $urandom_range(0, 3) : 0);
+      prm.out_fmt = out_fmt_t'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 3));
+      prm.looks_rg_m1 = 3'($urandom_range(0, 2) == 0 ? $urandom_range(0, 7) : 0);
+      prm.looks_az_m1 = 3'($urandom_range(0, 1) == 0 ? $urandom_range(0, 7) : 0);
       prm.atable_base[5:0] = 6'($urandom_range(0, 15) == 0 ? $urandom_range(0, 63) : 0);
       prm.out_stride = 32'(64 * $urandom_range(0, 300));
+      if ($urandom_range(0, 3) == 0) prm.out_stride = 32'(64 * ((row_bytes(prm) + 63) / 64));
+      if ($urandom_range(0, 7) == 0) prm.out_stride = 32'(64 * ((row_bytes(prm) - 1) / 64));
       pulse_submit(prm, expect_reason(prm, ring_log2_nr), "random");
       if ($urandom_range(0, 7) == 0) abort($urandom_range(0, 1));
       if ($urandom_range(0, 15) == 0) release_write($urandom_range(0, 1), $urandom_range(0, 600));
