@@ -247,16 +247,21 @@ task test_abort_reads();
       "STATUS.SLOT", status
   ) == plain_slot) && cycle - start < 4_000_000);
   start = cycle;
-  while (ar_accepted - r_bursts_done < 136 && cycle - start < 200_000) @(posedge clk);
+  while (ar_accepted - r_bursts_done < 128 && cycle - start < 20_000) @(posedge clk);
 
   for (int i = 0; i < 64; i++)
     digitizer1.send(make_pulse(1, modelled.p0 + modelled.pulses() + i, 512, 2));
   command("ABORT0");
   outstanding = ar_accepted - r_bursts_done;
-  $display("%s: ABORT0 with %0d reads outstanding (%0d AR, %0d last R beats)", test_name,
-           outstanding, ar_accepted, r_bursts_done);
+  $display("%s: ABORT0 at cycle %0d with %0d reads outstanding (%0d AR, %0d last R beats)",
+           test_name, cycle, outstanding, ar_accepted, r_bursts_done);
+
   check(outstanding >= 128, $sformatf("ABORT0 with %0d reads outstanding, at least 128 wanted",
                                       outstanding));
+  reg_read("STATUS", status);
+  check(get("STATUS.PASS", status) == 4 && get("STATUS.SLOT", status) == plain_slot &&
+          get("STATUS.DONE_COUNT", status) == 0, $sformatf(
+        "ABORT0 did not land in pass B of the channel 0 job, STATUS 0x%08h", status));
   reg_write("CTRL", put("CTRL.STEP", 1));
   model_run(model_slot, modelled.tag, 10_000_000, "channel 1 job after ABORT0", plain.tag, put(
             "DONE_STATUS.ABORTED", 1));

@@ -15,8 +15,8 @@ task test_power(int format, int looks_range, int looks_azimuth);
   int saturated;
   string what;
 
-  what = $sformatf("%0d x %0d looks, %s", looks_range, looks_azimuth,
-                   format == 1 ? "binary32" : "uint16");
+  if (format == 1) what = $sformatf("%0d x %0d looks, binary32", looks_range, looks_azimuth);
+  else what = $sformatf("%0d x %0d looks, uint16", looks_range, looks_azimuth);
   set_watchdog(8_000_000);
   memory_timing_default();
   reset_all(8);

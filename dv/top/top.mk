@@ -51,6 +51,8 @@ $(eval $(call TB_TEST,stats,21))
 $(eval $(call TB_TEST,sizes,22))
 $(eval $(call TB_TEST,read_error,23))
 $(eval $(call TB_TEST,abort_reads,24))
+$(eval $(call TB_TEST,power3x5,26))
+$(eval $(call TB_TEST,power8x8,27))
 
 # The 16,384-point job after a 1,024-point one takes too long for make test,
 # which runs the same sequence up to 4,096 points (test-top-sizes)
