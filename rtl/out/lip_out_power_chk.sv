@@ -1,0 +1,75 @@
+`ifndef SYNTHESIS
+// Invariants of the power path of lip_out
+module lip_out_power_chk
+  import lip_pkg::*;
+#(
+    parameter int LOG2_N = LOG2_N_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [3:0] looks_az,
+    input logic [2:0] split,
+    input logic u16,
+    input logic power_valid,
+    input logic [2:0] position,
+    input logic launch,
+    input logic merge,
+    input logic hold,
+    input logic ram_we,
+    input logic ram_re,
+    input logic [LOG2_N-1:0] ram_waddr,
+    input logic [LOG2_N-1:0] ram_raddr,
+    input logic out_sat,
+    input logic busy,
+    input logic in_valid
+);
+
+  // A group word is never read in the cycle it is written
+  a_accumulator_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_we && ram_re |-> ram_waddr != ram_raddr);
+
+  a_position_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      power_valid |-> 4'(position) < looks_az);
+
+  a_launch_at_group_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      power_valid && launch |->
+      (merge ? position == split - 3'd1 : 4'(position) == looks_az - 4'd1) && !hold);
+
+  a_merge_needs_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      power_valid && (merge || hold) |-> split != '0);
+
+  a_sat_only_uint16 :
+  assert property (@(posedge clk) disable iff (!rst_n) out_sat |-> $past(u16));
+
+  a_busy_with_input :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> busy);
+
+endmodule
+
+bind lip_out_power lip_out_power_chk #(
+    .LOG2_N(LOG2_N)
+) u_power_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .looks_az(looks_az),
+    .split(split),
+    .u16(u16),
+    .power_valid(power_valid),
+    .position(power_ctl.position),
+    .launch(power_ctl.launch),
+    .merge(power_ctl.merge),
+    .hold(power_ctl.hold),
+    .ram_we(sum_valid && sum_carry),
+    .ram_re(azimuth_valid && !azimuth_ctl.first[0]),
+    .ram_waddr(sum_group),
+    .ram_raddr(azimuth_ctl.group),
+    .out_sat(out_sat),
+    .busy(busy),
+    .in_valid(in_valid)
+);
+`endif

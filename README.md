@@ -49,7 +49,10 @@ is `sw/lip_regs.h`.
   and the range-dependent azimuth matched filter in pass C.
 - Corner turn with a four-line write-combining buffer and at least 128 reads
   in flight, and in-place passes B and C.
-- SLC output with the azimuth trim window set by `AZ_START`.
+- Output as SLC, or as detected power with 1 to 8 looks per axis (3, 5 and
+  7 included), written as binary32 or as scaled uint16 with saturation, in
+  the trim window set by `AZ_START`, at two samples per cycle in every
+  format.
 - Doppler centroid correlation per 64-cell range block during pass A.
 - QUIESCE for a block-only reset.
 - A C reference model with a bit-true binary32 path and a float64 path, point
@@ -97,6 +100,7 @@ simulation speeds are low.
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
+| `test-out` | samples per cycle into the output pass, SLC, uint16 1 x 1 and binary32 3 x 5 looks | 2 (8,192 beats in 8,205 cycles, setup after the pass start included) | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
 | top tests | simulation speed | 22,000 to 37,000 cycles per second | |
 
@@ -134,8 +138,10 @@ is waived as equivalent after reset, with the reason in
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
   formed without range cell migration correction.
-- Detected power and multilook output formats are not built. SUBMIT rejects
-  them with BAD_FORMAT.
+- The power output formats are tested at unit level (`test-out`), where
+  every pixel is compared with a C implementation of the arithmetic
+  specification, but no top-level test runs a power job yet and the C model
+  has no power path yet.
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
   global route (+87 ps setup, +11 ps hold) and was stopped in detailed
   routing with 3,673 violations left at 50 % of the first pass. No unit has a
