@@ -56,10 +56,11 @@ $(eval $(call TB_TEST,power8x8,27))
 
 # The 16,384-point job after a 1,024-point one takes too long for make test,
 # which runs the same sequence up to 4,096 points (test-top-sizes)
+LARGE_LOG2 ?= 14
 .PHONY: test-top-large
 test-top-large: $(TB_BIN)
 	cd $(TB_BUILD) && set -o pipefail && \
-		$(TB_BIN) $(SIM_ARGS) +verilator+seed+25 +test=large +seed=25 | tee large.log
+		$(TB_BIN) $(SIM_ARGS) +verilator+seed+25 +test=large +seed=25 +large=$(LARGE_LOG2) | tee large.log
 
 .PHONY: tb
 tb: $(TB_BIN)

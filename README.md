@@ -70,6 +70,7 @@ make lint && make -j4 test JOBS=2 && make elab && make mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the RD build, waivers in `syn/lint_waivers.vlt` with reasons |
 | `make test` | every unit test (`test-<unit>`), the model checks (`test-model`) and the top-level tests (`test-top-<name>`) |
+| `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
 | `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
@@ -95,6 +96,13 @@ simulation speeds are low.
 | `test-top-rate` | cycles per pixel, whole RD job, 2,048 x 2,048, read latency 100 to 250 | 2.460 | at most 2.8 |
 | `test-top-chain` | 1,024 x 1,024 point target through the stream ports, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 134.22 dB | |
 | `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.97 dB | |
+| `test-top-power3x5` | 512 x 512 random scene, power binary32 with 3 x 5 looks and a scale of 1/15, every pass compared | bit-exact, 149 rows of 54 pixels, nothing written outside them | |
+| `test-top-power8x8` | 512 x 512 random scene, power uint16 with 8 x 8 looks, every pass compared | bit-exact, 309 of 1,904 pixels saturated, `OUT_SAT` set | |
+| `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed and a 4,096 x 512 job, every pass compared | bit-exact at R, A, W, B, C, D of both jobs | |
+| `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job, every pass compared | fails in pass A of the 16,384-point job (below); with `LARGE_LOG2=13` the 8,192-point job is bit-exact at every pass, 12.4 million cycles in 21 minutes | |
+| `test-top-read_error` | 512 x 512 job of channel 1 after a read error stopped the channel 0 job, every pass compared | bit-exact | |
+| `test-top-abort_reads` | reads outstanding on the port (AR minus last R beats) when ABORT0 lands in pass B, while channel 1 ingests and its job waits | 128; the channel 1 job bit-exact at every pass | at least 128 |
+| `test-top-stats` | ingest counters and ring of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset, against the C ingest model | every counter and ring word exact | |
 | `test-fft` | 16,384-point forward FFT against float64 | 137.3 dB | at least 120 dB |
 | `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
@@ -138,10 +146,10 @@ is waived as equivalent after reset, with the reason in
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
   formed without range cell migration correction.
-- The power output formats are tested at unit level (`test-out`), where
-  every pixel is compared with a C implementation of the arithmetic
-  specification, but no top-level test runs a power job yet and the C model
-  has no power path yet.
+- At the top level the power formats run with two look settings
+  (`test-top-power3x5`, `test-top-power8x8`) on one scene size, and with an
+  `AZ_START` that does not wrap the trim window. Every other look count is
+  covered at unit level (`test-out`).
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
   global route (+87 ps setup, +11 ps hold) and was stopped in detailed
   routing with 3,673 violations left at 50 % of the first pass. No unit has a
@@ -158,12 +166,22 @@ is waived as equivalent after reset, with the reason in
   +-PRF/2 with an ambiguity number set is covered only by the unit tests
   (`test-phgen` for the bin frequencies and window index, `test-out` for the
   trim window), not by a top-level run yet.
-- A 16,384-point job after a 1,024-point one is tested on the FFT alone
-  (`test-fft`), not as two top-level jobs, because a 16,384-point job is too
-  long for the simulation time CI allows.
-- After a read error stops one job, the test checks that the other
-  channel's next job ends clean, but does not compare its image with the
-  model.
+- A 16,384-point job after a 1,024-point one is too long for the simulation
+  time CI allows. `make test` runs the same sequence up to 4,096 range points
+  (`test-top-sizes`), and the 16,384-point case runs in
+  `make test-top-large`. Both change the size along range only, with 512
+  pulses, because the scene's aperture needs N_p of at least 512 and
+  16,384 x 16,384 would take hours.
+- `test-top-large` fails. In pass A of the 16,384-point job the corner turn
+  issues a 256-beat read at 0x10_0000_0FE1, which is not 32-byte aligned,
+  crosses 4 KB and lies outside the job's ring slots, and the AXI checker
+  stops the run after about 2 minutes (2.6 million cycles). A ring slot of
+  16,384 samples is exactly 2^16 bytes, and the 8,192-point run passes.
+  The target is outside `make test`, so it is not in `KNOWN_FAILING`, which
+  would run it in CI.
+- The specification does not say how a pulse in progress ends when its
+  channel is disabled. `test-top-stats` disables a channel only between
+  packets.
 - CI takes well over the ten minutes it aims at: `.ci/run` took 36 minutes
   on this machine, mainly for the 2,048 x 2,048 runs (about eight minutes
   each) and the mutants.
