@@ -179,9 +179,10 @@ is waived as equivalent after reset, with the reason in
   16,384 samples is exactly 2^16 bytes, and the 8,192-point run passes.
   The target is outside `make test`, so it is not in `KNOWN_FAILING`, which
   would run it in CI.
-- The specification does not say how a pulse in progress ends when its
-  channel is disabled. `test-top-stats` disables a channel only between
-  packets.
+- `test-top-stats` disables a channel only between packets, so a pulse cut
+  by `ENABLE` falling, which the ingest note finishes as a short pulse, is
+  not compared with the model. The interface specification leaves that case
+  open.
 - CI takes well over the ten minutes it aims at: `.ci/run` took 36 minutes
   on this machine, mainly for the 2,048 x 2,048 runs (about eight minutes
   each) and the mutants.
