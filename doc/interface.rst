@@ -116,7 +116,7 @@ from received pulses, so neither padding nor samples beyond N_r count.
 its header outcome writes it and the overflow check lets it into the ring,
 whatever the write responses. A duplicate, a pulse dropped for overflow and
 a packet discarded after reset or enable count in none of them, and a
-zero-filled pulse counts in none of them but in ``GAP_PULSES``.
+zero-filled pulse is counted in ``GAP_PULSES`` instead.
 
 Ring and slot status
 --------------------
