@@ -172,6 +172,9 @@ is waived as equivalent after reset, with the reason in
   `make test-top-large`. Both change the size along range only, with 512
   pulses, because the scene's aperture needs N_p of at least 512 and
   16,384 x 16,384 would take hours.
+- The planted-bug row M14 names line 237 of `rtl/out/lip_out.sv`, which no
+  longer holds its old text since the power formats were added, so the row
+  needs its line number and text updated before `make mutants` runs it.
 - `test-top-large` fails. In pass A of the 16,384-point job the corner turn
   issues a 256-beat read at 0x10_0000_0FE1, which is not 32-byte aligned,
   crosses 4 KB and lies outside the job's ring slots, and the AXI checker
