@@ -2,7 +2,7 @@
 TB_BUILD := $(BUILD_DIR)/tb
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_SV := $(addprefix dv/top/,tb_pkg.sv tb_apb.sv tb_axi_mem.sv tb_digitizer.sv tb_top.sv)
-TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_scene.c)
+TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_scene.c tb_ingest.c)
 TB_MODEL_C := $(filter-out %_test.c %_check.c,$(wildcard dv/model/*.c))
 TB_LIB := $(TB_BUILD)/libtb.a
 TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) \
@@ -70,6 +70,21 @@ test-top-rate: $(TB_POINT_LOG)
 
 # Known-failing targets run in sub-makes, which must not start the shared run twice
 known-failing: $(TB_POINT_LOG)
+
+$(eval $(call TB_TEST,stats,21))
+$(eval $(call TB_TEST,sizes,22))
+$(eval $(call TB_TEST,read_error,23))
+$(eval $(call TB_TEST,abort_reads,24))
+$(eval $(call TB_TEST,power3x5,26))
+$(eval $(call TB_TEST,power8x8,27))
+
+# The 16,384-point job after a 1,024-point one takes too long for make test,
+# which runs the same sequence up to 4,096 points (test-top-sizes)
+LARGE_LOG2 ?= 14
+.PHONY: test-top-large
+test-top-large: $(TB_BIN)
+	cd $(TB_BUILD) && set -o pipefail && \
+		$(TB_BIN) $(SIM_ARGS) +verilator+seed+25 +test=large +seed=25 +large=$(LARGE_LOG2) | tee large.log
 
 .PHONY: tb
 tb: $(TB_BIN)
