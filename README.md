@@ -116,9 +116,9 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
 | `synth-ctl` | `lip_ingest`, LOG2_N = 10 | 65,708 | +1,031.4 ps |
-| `synth-ctl` | `lip_out`, LOG2_N = 10 | 35,294 | +701.2 ps |
+| `synth-ctl` | `lip_out`, LOG2_N = 10 | 101,299 | +488.2 ps |
 | `synth-ctl` | `lip_dce`, LOG2_N = 10 and 14 | 23,081 and 19,992 | +920.2 and +934.2 ps |
-| `synth-ctl` | `lip_seq`, LOG2_N = 10 and 14 | 47,415 and 48,375 | +301.1 and +334.5 ps |
+| `synth-ctl` | `lip_seq`, LOG2_N = 10 | 68,270 | +302.1 ps |
 | `synth-ctl` | `lip_csr`, LOG2_N = 10 and 14 | 9,212 and 8,998 | +540.0 and +458.1 ps |
 
 `make gls-csr` runs the synthesized `lip_csr` netlist in Icarus from X: every
