@@ -44,7 +44,7 @@ module lip_out
 
   // Element sizes in 16-bit units, as log2
   typedef enum logic [1:0] {
-    SIZE_U16 = 2'd0,
+    SIZE_U16  = 2'd0,
     SIZE_FP32 = 2'd1,
     SIZE_CPLX = 2'd2
   } elem_size_t;
@@ -102,6 +102,7 @@ module lip_out
   logic [2:0] next_pos0;
   logic [2:0] next_pos1;
   addr_t [1:0] look_row;
+  addr_t [1:0] look_row_next;
   addr_t [1:0][1:0] look_row_line;
   logic [1:0] first;
   logic [1:0] emit;
@@ -165,12 +166,12 @@ module lip_out
     end else begin
       case (state)
         OUT_SETUP: if (setup_count == '0) state <= OUT_RUN;
-        OUT_RUN: if (take && in.eop) state <= OUT_DRAIN;
+        OUT_RUN:   if (take && in.eop) state <= OUT_DRAIN;
         OUT_DRAIN, OUT_STOP:
         if (!stage_valid && !stage_power && !power_busy && pack_valid == '0 && writer_idle) begin
           state <= OUT_IDLE;
         end
-        default: ;
+        default:   ;
       endcase
     end
   end
@@ -297,8 +298,8 @@ module lip_out
   always_comb begin
     logic [INDEX_W:0] start0;
     logic [INDEX_W:0] start1;
-    start0 = line_cell - (INDEX_W + 1)'(cell_pos0);
-    start1 = line_cell + (INDEX_W + 1)'(1) - (INDEX_W + 1)'(cell_pos1);
+    start0  = line_cell - (INDEX_W + 1)'(cell_pos0);
+    start1  = line_cell + (INDEX_W + 1)'(1) - (INDEX_W + 1)'(cell_pos1);
     emit[0] = first[1] && start0 + (INDEX_W + 1)'(looks_rg) <= valid_cells;
     emit[1] = next_pos0 == '0 && start1 + (INDEX_W + 1)'(looks_rg) <= valid_cells;
   end
@@ -317,21 +318,20 @@ module lip_out
       line_cell <= line_cell + (INDEX_W + 1)'(2);
       cell_pos0 <= next_pos0;
       cell_pos1 <= next_pos1;
-      for (int lane = 0; lane < 2; lane++) begin
-        look_row[lane] <= look_row[lane] + rows_ahead(
-            lane == 0 ? first[1] : next_pos0 == '0, lane == 0 ? next_pos0 == '0 : next_pos1 == '0
-        );
-      end
+      look_row <= look_row_next;
     end
   end
 
-  function automatic addr_t rows_ahead(logic one, logic two);
-    case ({one, two})
-      2'b00:   return '0;
-      2'b11:   return AXI_ADDR_W'(pair_stride);
-      default: return AXI_ADDR_W'(row_stride);
-    endcase
+  // A lane's next row is one stride further for each of its next two cells
+  // that starts a group
+  function automatic addr_t rows_ahead(logic first_start, logic second_start);
+    if (first_start && second_start) return AXI_ADDR_W'(pair_stride);
+    if (first_start || second_start) return AXI_ADDR_W'(row_stride);
+    return '0;
   endfunction
+
+  assign look_row_next[0] = look_row[0] + rows_ahead(first[1], next_pos0 == '0);
+  assign look_row_next[1] = look_row[1] + rows_ahead(next_pos0 == '0, next_pos1 == '0);
 
   // Row addresses of the two lines that can be in the power path at once.
   // A pixel leaves it 53 cycles after its last sample, and a line is 256
@@ -340,11 +340,7 @@ module lip_out
     if (state == OUT_SETUP) begin
       look_row_line[0] <= look_row;
     end else if (take && in.last) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        look_row_line[!parity][lane] <= look_row[lane] + rows_ahead(
-            lane == 0 ? first[1] : next_pos0 == '0, lane == 0 ? next_pos0 == '0 : next_pos1 == '0
-        );
-      end
+      look_row_line[!parity] <= look_row_next;
     end
   end
 

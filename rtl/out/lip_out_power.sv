@@ -113,12 +113,22 @@ module lip_out_power
   );
 
   lip_out_delay #(
-      .WIDTH($bits(sample_ctl_t)),
+      .WIDTH ($bits(sample_ctl_t)),
       .LENGTH(POWER_LAT)
   ) u_power_ctl (
       .clk(clk),
-      .in({in_position, in_hold, in_launch, in_merge, in_group, in_run_end, in_parity, in_first,
-           in_emit, in_carry}),
+      .in({
+        in_position,
+        in_hold,
+        in_launch,
+        in_merge,
+        in_group,
+        in_run_end,
+        in_parity,
+        in_first,
+        in_emit,
+        in_carry
+      }),
       .out(power_ctl)
   );
 
@@ -195,7 +205,7 @@ module lip_out_power
           .LENGTH((step - 1) * FP_ADD_LAT)
       ) u_wait (
           .clk(clk),
-          .in(waiting),
+          .in (waiting),
           .out(addend)
       );
     end
@@ -225,11 +235,11 @@ module lip_out_power
   );
 
   lip_out_delay #(
-      .WIDTH($bits(group_ctl_t)),
+      .WIDTH ($bits(group_ctl_t)),
       .LENGTH(CHAIN_LAT)
   ) u_chain_ctl (
       .clk(clk),
-      .in(launch_ctl),
+      .in (launch_ctl),
       .out(azimuth_ctl)
   );
 
@@ -271,7 +281,7 @@ module lip_out_power
       .LENGTH(RAM_RD_LAT)
   ) u_range_data (
       .clk(clk),
-      .in(azimuth_sum),
+      .in (azimuth_sum),
       .out(range_in)
   );
 
@@ -287,11 +297,11 @@ module lip_out_power
   );
 
   lip_out_delay #(
-      .WIDTH($bits(group_ctl_t)),
+      .WIDTH ($bits(group_ctl_t)),
       .LENGTH(RAM_RD_LAT)
   ) u_range_ctl (
       .clk(clk),
-      .in(azimuth_ctl),
+      .in (azimuth_ctl),
       .out(range_ctl)
   );
 
@@ -310,16 +320,16 @@ module lip_out_power
       .LENGTH(FP_ADD_LAT)
   ) u_lane1_wait (
       .clk(clk),
-      .in(range_in[1]),
+      .in (range_in[1]),
       .out(lane1_in)
   );
 
   lip_out_delay #(
-      .WIDTH($bits(group_ctl_t)),
+      .WIDTH ($bits(group_ctl_t)),
       .LENGTH(FP_ADD_LAT)
   ) u_middle_ctl (
       .clk(clk),
-      .in(range_ctl),
+      .in (range_ctl),
       .out(middle_ctl)
   );
 
@@ -338,7 +348,7 @@ module lip_out_power
       .LENGTH(FP_ADD_LAT)
   ) u_lane0_wait (
       .clk(clk),
-      .in(lane0_sum),
+      .in (lane0_sum),
       .out(lane0_held)
   );
 
@@ -358,8 +368,9 @@ module lip_out_power
       .LENGTH(FP_ADD_LAT)
   ) u_sum_ctl (
       .clk(clk),
-      .in({middle_ctl.group, middle_ctl.run_end, middle_ctl.parity, middle_ctl.emit,
-           middle_ctl.carry}),
+      .in({
+        middle_ctl.group, middle_ctl.run_end, middle_ctl.parity, middle_ctl.emit, middle_ctl.carry
+      }),
       .out({sum_group, sum_run_end, sum_parity, sum_emit, sum_carry})
   );
 
@@ -401,7 +412,7 @@ module lip_out_power
       .LENGTH(CONVERT_LAT)
   ) u_fp32_wait (
       .clk(clk),
-      .in(scaled),
+      .in (scaled),
       .out(scaled_held)
   );
 
@@ -423,7 +434,7 @@ module lip_out_power
       .LENGTH(OUT_LAT)
   ) u_pixel_ctl (
       .clk(clk),
-      .in({sum_group, sum_run_end, sum_parity}),
+      .in ({sum_group, sum_run_end, sum_parity}),
       .out({out_group, out_run_end, out_parity})
   );
 

@@ -27,12 +27,10 @@ module lip_out_power_chk
 
   // A group word is never read in the cycle it is written
   a_accumulator_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ram_we && ram_re |-> ram_waddr != ram_raddr);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we && ram_re |-> ram_waddr != ram_raddr);
 
   a_position_in_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      power_valid |-> 4'(position) < looks_az);
+  assert property (@(posedge clk) disable iff (!rst_n) power_valid |-> 4'(position) < looks_az);
 
   a_launch_at_group_end :
   assert property (@(posedge clk) disable iff (!rst_n)

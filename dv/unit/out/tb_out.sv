@@ -321,8 +321,13 @@ module tb_out;
     end
     if (errors) begin
       check(wrong == 0 && present > 0 && missing <= 512 * error_responses, $sformatf(
-            "%s: %0d bytes right, %0d wrong, %0d missing after %0d error responses", what,
-            present, wrong, missing, error_responses));
+            "%s: %0d bytes right, %0d wrong, %0d missing after %0d error responses",
+            what,
+            present,
+            wrong,
+            missing,
+            error_responses
+            ));
     end else begin
       check(wrong == 0 && missing == 0 && present > 0, $sformatf(
             "%s: %0d bytes right, %0d wrong, %0d missing", what, present, wrong, missing));
@@ -368,14 +373,7 @@ module tb_out;
 
   // Stop in the middle of the pass, then a whole pass
   task automatic stop_test(input string what, input addr_t base);
-    cfg = '{
-        log2_np: 9,
-        pairs: 6,
-        aperture: 16,
-        az_start: 8,
-        out_base: base,
-        out_stride: 0
-    };
+    cfg = '{log2_np: 9, pairs: 6, aperture: 16, az_start: 8, out_base: base, out_stride: 0};
     cfg.out_stride = random_stride();
     make_lines();
     set_window();
@@ -398,14 +396,7 @@ module tb_out;
 
   // Reset in the middle of a pass, then a whole pass
   task automatic reset_test(input string what, input addr_t base);
-    cfg = '{
-        log2_np: 9,
-        pairs: 6,
-        aperture: 16,
-        az_start: 8,
-        out_base: base,
-        out_stride: 0
-    };
+    cfg = '{log2_np: 9, pairs: 6, aperture: 16, az_start: 8, out_base: base, out_stride: 0};
     cfg.out_stride = random_stride();
     make_lines();
     set_window();

@@ -141,7 +141,9 @@ module tb_seq;
       return RSN_BAD_LOOKS;
     if (prm.work_base % 64 != 0 || prm.out_base % 64 != 0 || prm.rtable_base % 64 != 0 ||
         prm.atable_base % 64 != 0 || prm.dce_base % 64 != 0 || prm.aux_base % 64 != 0 ||
-        prm.out_stride % 64 != 0 || longint'(prm.out_stride) < row_bytes(prm))
+        prm.out_stride % 64 != 0 || longint'(prm.out_stride) < row_bytes(
+            prm
+        ))
       return RSN_BAD_ALIGN;
     if (prm.p0 - model_rp[prm.channel] >= 32'h8000_0000) return RSN_RELEASED;
     if (queue.size() >= QUEUE_DEPTH) return RSN_QUEUE_FULL;
@@ -506,7 +508,7 @@ module tb_seq;
     // 264 / 8 = 33 pixels, 66 bytes: 64 is short and 128 fits
     prm.looks_az_m1 = 3'd7;
     prm.looks_rg_m1 = 3'd7;
-    prm.out_stride = 32'd64;
+    prm.out_stride  = 32'd64;
     pulse_submit(prm, RSN_BAD_ALIGN, "uint16 8 looks, stride 64");
     prm.out_stride = 32'd128;
     pulse_submit(prm, RSN_OK, "uint16 8 x 8 looks, stride 128");
