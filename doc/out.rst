@@ -136,7 +136,8 @@ formed in the specified order in the testbench.
      - pass
    * - stop mid-pass, then a whole pass (SLC and binary32)
      - pass
-   * - reset mid-pass, then a whole pass (SLC and uint16)
+   * - reset mid-pass (ready and the write port low in reset), then a whole
+       pass started in the first cycle after reset (SLC and uint16)
      - pass
    * - no stalls, measured rate, SLC, uint16 1 x 1 and binary32 3 x 5
      - 8,192 beats in 8,205 cycles each

@@ -219,7 +219,9 @@ module tb_out;
     end
   end
 
-  task automatic start_pass(input pass_t pass_type);
+  // With end_reset set, reset ends at the same edge, so the start falls in the
+  // first cycle after reset
+  task automatic start_pass(input pass_t pass_type, input bit end_reset = 1'b0);
     job_prm_t prm;
     prm = '0;
     prm.log2_np = log2n_t'(cfg.log2_np);
@@ -234,6 +236,7 @@ module tb_out;
     prm.log2_nr = 4'd8;
     prm.chirp_len = 15'(256 - 2 * cfg.pairs);
     @(posedge clk);
+    if (end_reset) rst_n <= 1'b1;
     pass_bus.ctl.prm   <= prm;
     pass_bus.ctl.pass  <= pass_type;
     pass_bus.ctl.start <= 1'b1;
@@ -340,7 +343,7 @@ module tb_out;
   endtask
 
   // One whole output pass
-  task automatic run_pass(input string what, input bit errors = 0);
+  task automatic run_pass(input string what, input bit errors = 0, input bit end_reset = 0);
     longint start_cycle;
     longint cycles;
     if ($test$plusargs("verbose")) $display("%0t pass %s", $time, what);
@@ -351,7 +354,7 @@ module tb_out;
     sat_seen = 0;
     error_responses = 0;
     send_done = 0;
-    start_pass(PASS_D);
+    start_pass(PASS_D, end_reset);
     start_cycle = u_mem.cycle;
     ->send_go;
     wait (send_done);
@@ -411,14 +414,14 @@ module tb_out;
         repeat (3) @(posedge clk);
         stop_after = 0;
         wait (send_done);
-        rst_n <= 1'b1;
       end
     join
     @(posedge clk);
-    check(!busy, {what, " clears busy"});
+    check(!busy && !stream.ready && !wr.aw_valid && !wr.w_valid, {
+          what, ": busy, ready and the write port low in reset"});
     stop_after   = -1;
     cfg.out_base = base + 40'h1_0000_0000;
-    run_pass({"after ", what});
+    run_pass({"after ", what}, 1'b0, 1'b1);
   endtask
 
   function automatic addr_t random_base();
