@@ -132,6 +132,9 @@ formed in the specified order in the testbench.
      - pass
    * - uint16 saturation reported exactly when a pixel saturates
      - pass
+   * - AW and W ready 15 % of cycles, SLC, uint16 and binary32, so the lane
+       queues fill to their margins
+     - pass
    * - error responses on some bursts, power and SLC
      - pass
    * - stop mid-pass, then a whole pass (SLC and binary32)

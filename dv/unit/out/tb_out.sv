@@ -368,7 +368,7 @@ module tb_out;
     check((sat_seen != 0) == sat_expected, $sformatf(
           "%s: saturation reported %0d times, expected %0d", what, sat_seen, sat_expected));
     if (errors) check(error_responses > 0, $sformatf("%s: error responses arrived", what));
-    if (stall_pct == 0) begin
+    if (stall_pct == 0 && u_mem.w_ready_pct == 100 && u_mem.aw_ready_pct == 100) begin
       $display("rate: %s took %0d cycles for %0d beats", what, cycles, beats_sent);
       check(cycles * 100 <= beats_sent * 102, $sformatf("%s: two samples per cycle", what));
     end
@@ -575,6 +575,35 @@ module tb_out;
       cfg.out_stride = random_stride();
       run_pass($sformatf("random power %0d", i));
     end
+
+    // Heavy backpressure on the write port, so the queues fill up to the
+    // margins
+    u_mem.aw_ready_pct = 15;
+    u_mem.w_ready_pct = 15;
+    stall_pct = 0;
+    for (int i = 0; i < 3; i++) begin
+      fmt = '{
+          i == 0 ? FMT_SLC : i == 1 ? FMT_POWER_U16 : FMT_POWER_FP32,
+          1,
+          1,
+          FP_ONE,
+          DATA_RANDOM
+      };
+      if (i != 0) fmt.scale = random_scale();
+      cfg = '{
+          log2_np: 10,
+          pairs: 4,
+          aperture: 64,
+          az_start: 700,
+          out_base: random_base(),
+          out_stride: 0
+      };
+      cfg.out_stride = random_stride();
+      run_pass($sformatf("slow writes %0d", i));
+    end
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct = 70;
+    stall_pct = 20;
 
     // Error responses on some bursts
     fmt = '{FMT_POWER_FP32, 2, 2, FP_ONE, DATA_RANDOM};
