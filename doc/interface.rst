@@ -735,11 +735,15 @@ row is written exactly once, and no byte outside the rows is written. When
 a row's length is not a multiple of 64 bytes, its final block carries the
 last pixels with their strobes set and every byte past the row end with its
 strobe low, and a beat of that block may have no strobe set at all. For
-example a uint16 row of 49 pixels (N_k = 248, L_a = 5) takes 98 bytes: the
-first block is written whole, and in the second block the first beat has
-strobes 0 and 1 set (pixel 48) and the second beat has none. The cut of a
-row into bursts and the order of the bursts are free, and a row may be
-written in two parts when ``AZ_START`` wraps it.
+example, with N_k = 248 and a start that does not wrap the row, a uint16 row
+of 49 pixels (L_a = 5) takes 98 bytes. Its first block is written whole, and
+in its second block the first beat has every strobe set and the second beat
+only strobes 0 and 1 (pixel 48). With L_a = 6 the row has 41 pixels and 82
+bytes, so the second block has strobes 0 to 17 set in its first beat and
+none in its second. The cut of a row into bursts and the order of the
+bursts are free. When ``AZ_START`` wraps a row it is written in two runs,
+and the block where they meet is written twice, each time with the strobes
+of its own run only.
 
 The output pass takes two samples per cycle in every format and with any
 looks. A power format adds no stall on the stream that the SLC format does
