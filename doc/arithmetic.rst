@@ -546,8 +546,9 @@ negative SCALE.
 
 Non-finite values follow the operator rules. A NaN part of x makes p the
 quiet NaN 0x7FC00000, and every sum with it stays that NaN. An infinite part
-gives p = +infinity, which stays infinite unless SCALE is zero (then v is the
-quiet NaN). A sum that overflows gives +infinity. The binary32 format writes
+gives p = +infinity, and the pixel is then infinite with the sign of SCALE,
+unless a NaN joins its sum or SCALE is zero (both give the quiet NaN). A sum
+that overflows gives +infinity. The binary32 format writes
 these values as they are, and neither it nor the SLC format ever sets
 OUT_SAT. ``DONE_NONFINITE`` counts input samples in every format, as
 described in the interface specification under Errors and stops, so samples
