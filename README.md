@@ -168,7 +168,7 @@ is waived as equivalent after reset, with the reason in
   on this machine, mainly for the 2,048 x 2,048 runs (about eight minutes
   each) and the mutants.
 - `lip_out` grew from 35,294 to 101,299 cells (`synth-ctl`, LOG2_N = 10)
-  with the power path: 17 adders and 6 multipliers, and the powers waiting
+  with the power path: 18 adders and 6 multipliers, and the powers waiting
   for their place in the azimuth chain held in about 5,400 flops.
 - `lip_rcmc` keeps its window buffers in flip-flops (about 52,000 flops), and
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, so both
