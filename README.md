@@ -116,7 +116,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
 | `synth-ctl` | `lip_ingest`, LOG2_N = 10 | 65,708 | +1,031.4 ps |
-| `synth-ctl` | `lip_out`, LOG2_N = 10 | 101,299 | +488.2 ps |
+| `synth-ctl` | `lip_out`, LOG2_N = 10 | 101,485 | +462.3 ps |
 | `synth-ctl` | `lip_dce`, LOG2_N = 10 and 14 | 23,081 and 19,992 | +920.2 and +934.2 ps |
 | `synth-ctl` | `lip_seq`, LOG2_N = 10 | 68,270 | +302.1 ps |
 | `synth-ctl` | `lip_csr`, LOG2_N = 10 and 14 | 9,212 and 8,998 | +540.0 and +458.1 ps |
@@ -167,7 +167,7 @@ is waived as equivalent after reset, with the reason in
 - CI takes well over the ten minutes it aims at: `.ci/run` took 36 minutes
   on this machine, mainly for the 2,048 x 2,048 runs (about eight minutes
   each) and the mutants.
-- `lip_out` grew from 35,294 to 101,299 cells (`synth-ctl`, LOG2_N = 10)
+- `lip_out` grew from 35,294 to 101,485 cells (`synth-ctl`, LOG2_N = 10)
   with the power path: 18 adders and 6 multipliers, and the powers waiting
   for their place in the azimuth chain held in about 5,400 flops.
 - `lip_rcmc` keeps its window buffers in flip-flops (about 52,000 flops), and
