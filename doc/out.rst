@@ -132,11 +132,15 @@ formed in the specified order in the testbench.
      - pass
    * - uint16 saturation reported exactly when a pixel saturates
      - pass
+   * - AW and W ready 15 % of cycles, SLC, uint16 and binary32, so the lane
+       queues fill to their margins
+     - pass
    * - error responses on some bursts, power and SLC
      - pass
    * - stop mid-pass, then a whole pass (SLC and binary32)
      - pass
-   * - reset mid-pass, then a whole pass (SLC and uint16)
+   * - reset mid-pass (ready and the write port low in reset), then a whole
+       pass started in the first cycle after reset (SLC and uint16)
      - pass
    * - no stalls, measured rate, SLC, uint16 1 x 1 and binary32 3 x 5
      - 8,192 beats in 8,205 cycles each

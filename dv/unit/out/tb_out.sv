@@ -219,7 +219,9 @@ module tb_out;
     end
   end
 
-  task automatic start_pass(input pass_t pass_type);
+  // With end_reset set, reset ends at the same edge, so the start falls in the
+  // first cycle after reset
+  task automatic start_pass(input pass_t pass_type, input bit end_reset = 1'b0);
     job_prm_t prm;
     prm = '0;
     prm.log2_np = log2n_t'(cfg.log2_np);
@@ -234,6 +236,7 @@ module tb_out;
     prm.log2_nr = 4'd8;
     prm.chirp_len = 15'(256 - 2 * cfg.pairs);
     @(posedge clk);
+    if (end_reset) rst_n <= 1'b1;
     pass_bus.ctl.prm   <= prm;
     pass_bus.ctl.pass  <= pass_type;
     pass_bus.ctl.start <= 1'b1;
@@ -321,8 +324,13 @@ module tb_out;
     end
     if (errors) begin
       check(wrong == 0 && present > 0 && missing <= 512 * error_responses, $sformatf(
-            "%s: %0d bytes right, %0d wrong, %0d missing after %0d error responses", what,
-            present, wrong, missing, error_responses));
+            "%s: %0d bytes right, %0d wrong, %0d missing after %0d error responses",
+            what,
+            present,
+            wrong,
+            missing,
+            error_responses
+            ));
     end else begin
       check(wrong == 0 && missing == 0 && present > 0, $sformatf(
             "%s: %0d bytes right, %0d wrong, %0d missing", what, present, wrong, missing));
@@ -335,7 +343,7 @@ module tb_out;
   endtask
 
   // One whole output pass
-  task automatic run_pass(input string what, input bit errors = 0);
+  task automatic run_pass(input string what, input bit errors = 0, input bit end_reset = 0);
     longint start_cycle;
     longint cycles;
     if ($test$plusargs("verbose")) $display("%0t pass %s", $time, what);
@@ -346,7 +354,7 @@ module tb_out;
     sat_seen = 0;
     error_responses = 0;
     send_done = 0;
-    start_pass(PASS_D);
+    start_pass(PASS_D, end_reset);
     start_cycle = u_mem.cycle;
     ->send_go;
     wait (send_done);
@@ -360,7 +368,7 @@ module tb_out;
     check((sat_seen != 0) == sat_expected, $sformatf(
           "%s: saturation reported %0d times, expected %0d", what, sat_seen, sat_expected));
     if (errors) check(error_responses > 0, $sformatf("%s: error responses arrived", what));
-    if (stall_pct == 0) begin
+    if (stall_pct == 0 && u_mem.w_ready_pct == 100 && u_mem.aw_ready_pct == 100) begin
       $display("rate: %s took %0d cycles for %0d beats", what, cycles, beats_sent);
       check(cycles * 100 <= beats_sent * 102, $sformatf("%s: two samples per cycle", what));
     end
@@ -368,14 +376,7 @@ module tb_out;
 
   // Stop in the middle of the pass, then a whole pass
   task automatic stop_test(input string what, input addr_t base);
-    cfg = '{
-        log2_np: 9,
-        pairs: 6,
-        aperture: 16,
-        az_start: 8,
-        out_base: base,
-        out_stride: 0
-    };
+    cfg = '{log2_np: 9, pairs: 6, aperture: 16, az_start: 8, out_base: base, out_stride: 0};
     cfg.out_stride = random_stride();
     make_lines();
     set_window();
@@ -398,14 +399,7 @@ module tb_out;
 
   // Reset in the middle of a pass, then a whole pass
   task automatic reset_test(input string what, input addr_t base);
-    cfg = '{
-        log2_np: 9,
-        pairs: 6,
-        aperture: 16,
-        az_start: 8,
-        out_base: base,
-        out_stride: 0
-    };
+    cfg = '{log2_np: 9, pairs: 6, aperture: 16, az_start: 8, out_base: base, out_stride: 0};
     cfg.out_stride = random_stride();
     make_lines();
     set_window();
@@ -420,14 +414,14 @@ module tb_out;
         repeat (3) @(posedge clk);
         stop_after = 0;
         wait (send_done);
-        rst_n <= 1'b1;
       end
     join
     @(posedge clk);
-    check(!busy, {what, " clears busy"});
+    check(!busy && !stream.ready && !wr.aw_valid && !wr.w_valid, {
+          what, ": busy, ready and the write port low in reset"});
     stop_after   = -1;
     cfg.out_base = base + 40'h1_0000_0000;
-    run_pass({"after ", what});
+    run_pass({"after ", what}, 1'b0, 1'b1);
   endtask
 
   function automatic addr_t random_base();
@@ -581,6 +575,35 @@ module tb_out;
       cfg.out_stride = random_stride();
       run_pass($sformatf("random power %0d", i));
     end
+
+    // Heavy backpressure on the write port, so the queues fill up to the
+    // margins
+    u_mem.aw_ready_pct = 15;
+    u_mem.w_ready_pct = 15;
+    stall_pct = 0;
+    for (int i = 0; i < 3; i++) begin
+      fmt = '{
+          i == 0 ? FMT_SLC : i == 1 ? FMT_POWER_U16 : FMT_POWER_FP32,
+          1,
+          1,
+          FP_ONE,
+          DATA_RANDOM
+      };
+      if (i != 0) fmt.scale = random_scale();
+      cfg = '{
+          log2_np: 10,
+          pairs: 4,
+          aperture: 64,
+          az_start: 700,
+          out_base: random_base(),
+          out_stride: 0
+      };
+      cfg.out_stride = random_stride();
+      run_pass($sformatf("slow writes %0d", i));
+    end
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct = 70;
+    stall_pct = 20;
 
     // Error responses on some bursts
     fmt = '{FMT_POWER_FP32, 2, 2, FP_ONE, DATA_RANDOM};
