@@ -66,14 +66,17 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - Shift state carries 64 fraction bits, and the float64 path takes the
        cell offset and phase index from the fixed-point geometry.
      - ``test-phgen`` for the geometry, ``test-rcmc`` and ``test-model`` for
-       the interpolation; ``lip_rcmc`` is not yet in the pass C chain
+       the interpolation, ``test-top-chain``, ``test-top-preload`` and
+       ``test-top-edge`` for pass C bit-exact with shifts up to 54 cells, and
+       ``test-top-random2k`` and ``test-top-point2k`` for SQNR with RCMC
    * - DR7
      - Phase second differences on a 2^-32 grid grow an n^2 phase error
        along a line.
      - critical
      - All recurrence state carries 64 fraction bits and is truncated to 32
        only at the sincos input.
-     - ``test-phgen`` (16,384-cell line), ``test-top-chain``
+     - ``test-phgen`` (16,384-cell line), ``test-top-chain``,
+       ``test-top-random2k`` and ``test-top-point2k`` (SQNR on 2,048 cells)
    * - DR8
      - The CS range phase runs over FFT bins in natural order, so one
        recurrence gives the upper half of the bins positive frequencies and
@@ -93,7 +96,9 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - major
      - Window tables are indexed relative to the centroid by the geometry
        engine.
-     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number)
+     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number),
+       ``test-top-centroid-high`` and ``test-top-centroid-low`` (centroid set
+       by UPDATE at the hold after pass A)
    * - DR11
      - The FFT output buffer on a one-port memory runs at two thirds of a
        sample per cycle in bit-reversed order.
@@ -125,8 +130,9 @@ it. Test names are make targets. A row whose test is not built yet says so.
        firmware computes from the centroid offset. The output window wraps
        modulo N_p, and L_sa covers the offset's variation across the swath.
      - ``test-out`` (trim window), ``test-phgen`` (bin frequencies around the
-       centroid); a top-level run with a large centroid is not in the suite
-       yet
+       centroid), ``test-top-centroid-high`` and ``test-top-centroid-low``
+       (centroid 1.47 and -1.47 PRF, ``AZ_START`` from the firmware's
+       geometry, trimmed image compared exactly)
    * - R2
      - CS build: a dropped pulse that shares a four-pulse block with an
        unreleased pulse overwrites it with a full-beat write, and the status

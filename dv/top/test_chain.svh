@@ -123,15 +123,19 @@ task memory_timing_default();
   end
 endtask
 
-// With STEP set, memory is compared with the model at every pass boundary
-task test_chain(int kind, int log2_size, bit preload, int variant = 0);
+// With STEP set, memory is compared with the model at every pass boundary.
+// With late_centroid set the job is submitted with a zero centroid, and the
+// scene's centroid and AZ_START come by UPDATE at the hold after pass A.
+task test_chain(int kind, int log2_size, bit preload, int variant = 0, bit late_centroid = 0);
   tb_job job;
+  tb_job submitted;
   tb_record_t record;
   logic [31:0] status;
   logic [31:0] p0;
   int slot;
   int pass;
   int next;
+  int reason;
   longint mismatches;
   longint pass_start;
   longint job_start;
@@ -165,7 +169,13 @@ task test_chain(int kind, int log2_size, bit preload, int variant = 0);
   chain_ingest(log2_size, p0, preload);
 
   reg_write("CTRL", put("CTRL.STEP", 1));
-  submit_expect(job, 0, slot);
+  submitted = chain_job(0, log2_size, p0);
+  if (late_centroid) begin
+    submitted.geo[3] = 0;
+    submitted.geo[4] = 0;
+    submitted.azimuth_start = submitted.aperture / 2;
+  end
+  submit_expect(submitted, 0, slot);
   job_start = cycle;
   pass_start = cycle;
   next = 0;
@@ -181,6 +191,11 @@ task test_chain(int kind, int log2_size, bit preload, int variant = 0);
             "pass %s: %0d words differ from the model", pass_names[pass%11], mismatches));
       $display("%s: pass %s held after %0d cycles", test_name, pass_names[pass%11],
                cycle - pass_start);
+      if (late_centroid && pass == 2) begin
+        stage_job(job);
+        update(slot, ok, reason);
+        check(ok && reason == 0, $sformatf("UPDATE of the centroid: ok %0d reason %0d", ok, reason));
+      end
       next++;
       pass_start = cycle;
       command("RESUME");

@@ -125,11 +125,12 @@ task test_rcmc_edge();
 endtask
 
 // Centroid 0.03 PRF inside either band edge with ambiguity number 1 or -1,
-// from the ports, trimmed by the AZ_START that firmware computes
+// from the ports. Firmware sets the centroid and its AZ_START by UPDATE at
+// the hold after the raw pass, as it would after reading the DCE results.
 task test_centroid(int variant);
   int ambiguity;
   real position;
-  test_chain(0, 9, 0, variant);
+  test_chain(0, 9, 0, variant, 1);
   ambiguity = int'(signed'(8'(tb_chain_get("geo4"))));
   $display("%s: centroid word 0x%08h, ambiguity %0d, AZ_START %0d", test_name,
            32'(tb_chain_get("geo3")), ambiguity, tb_chain_get("azimuth_start"));

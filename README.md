@@ -130,10 +130,14 @@ is waived as equivalent after reset, with the reason in
 
 - The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
   with an error. The design-review cases DR8, DR9 and R2 belong to it.
-- `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
-  RCMC behind a switch, but the unit is not yet in the pass C chain and
-  `lip_phgen` has no port for the per-line shift. RD images are therefore
-  formed without range cell migration correction.
+- `test-top-point2k` runs without STEP so that it can time the job, and
+  passes A and B are overwritten in place by then. At 2,048 x 2,048 only
+  passes C and D are compared exactly with the model. Every pass boundary is
+  compared on the 512 and 1,024 scenes (`test-top-chain`, `test-top-preload`,
+  `test-top-edge`, `test-top-centroid-high`, `test-top-centroid-low`,
+  `test-top-saturate`).
+- The centroid tests give UPDATE the centroid of the firmware's geometry,
+  not one estimated from the DCE results of the same run.
 - Detected power and multilook output formats are not built. SUBMIT rejects
   them with BAD_FORMAT.
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
@@ -148,10 +152,6 @@ is waived as equivalent after reset, with the reason in
 - `make coverage` and `make formal` are not in CI yet. `make formal-ct` is a
   bounded proof to depth 40 (about 27 minutes); pass A does not complete
   within that depth and no unbounded proof converged.
-- The top-level scenes have a zero Doppler centroid. A centroid near
-  +-PRF/2 with an ambiguity number set is covered only by the unit tests
-  (`test-phgen` for the bin frequencies and window index, `test-out` for the
-  trim window), not by a top-level run yet.
 - A 16,384-point job after a 1,024-point one is tested on the FFT alone
   (`test-fft`), not as two top-level jobs, because a 16,384-point job is too
   long for the simulation time CI allows.
