@@ -84,21 +84,27 @@ simulation speeds are low.
 
 | Target | Measure | Result | Requirement |
 | --- | --- | --- | --- |
-| `test-top-point2k` | SQNR of the SLC against the float64 model, 2,048 x 2,048 point targets, -35 dB Taylor windows | 133.53 dB | at least 110 dB |
-| `test-top-random2k` | SQNR, 2,048 x 2,048 random scene | 131.06 dB | at least 110 dB |
-| `test-top-point2k` | peak position, range and azimuth | 512.0318 and 904.0002, equal to float64 | within 0.02 cell |
-| `test-top-point2k` | PSLR, range and azimuth | -30.650 and -32.915 dB, equal to float64 | within 0.05 dB, at most -16 dB |
-| `test-top-point2k` | ISLR, range and azimuth | -23.714 and -27.974 dB, equal to float64 | within 0.05 dB, at most -13 dB |
-| `test-top-rate` | cycles per pixel, whole RD job, 2,048 x 2,048, read latency 100 to 250 | 2.460 | at most 2.8 |
-| `test-top-chain` | 1,024 x 1,024 point target through the stream ports, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 134.22 dB | |
-| `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.97 dB | |
+| `test-top-point2k` | SQNR of the SLC against the float64 model, 2,048 x 2,048 point targets, -35 dB Taylor windows, RCMC shifts up to 18.31 cells in the Doppler band and 24.08 cells over all bins | 133.63 dB | at least 110 dB |
+| `test-top-random2k` | SQNR, 2,048 x 2,048 random scene, shifts up to 24.08 cells | 130.89 dB | at least 110 dB |
+| `test-top-point2k` | peak position, range and azimuth | 512.0167 and 600.0000, equal to float64 | within 0.02 cell |
+| `test-top-point2k` | PSLR, range and azimuth | -29.698 and -33.075 dB, equal to float64 | within 0.05 dB, at most -16 dB |
+| `test-top-point2k` | ISLR, range and azimuth | -27.118 and -28.087 dB, equal to float64 | within 0.05 dB, at most -13 dB |
+| `test-top-rate` | cycles per pixel, whole RD job on the point scene of `test-top-point2k` (same run), read latency 100 to 250 | 2.389 | at most 2.8 |
+| `test-top-chain` | 1,024 x 1,024 point targets through the stream ports, shifts up to 24.05 cells, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 135.38 dB | |
+| `test-top-preload` | 512 x 512 random scene, shifts up to 24.03 cells, every pass compared | bit-exact; SQNR 131.71 dB | |
+| `test-top-edge` | 512 x 512 random scene, shifts up to 54.07 cells, taps off the line start on 289 output cells and off its end on 11,036 | bit-exact at every pass; SQNR 131.67 dB | |
+| `test-top-centroid-high` | 512 x 512 point targets through the stream ports, centroid 1.47 PRF (ambiguity 1) set by UPDATE after pass A, `AZ_START` 155, shifts up to 7.46 cells | bit-exact at every pass; target at cell 128.0077 and sample 135.9987 (placed at 128 and 136), equal to float64; SQNR 134.63 dB | |
+| `test-top-centroid-low` | the same with centroid -1.47 PRF (ambiguity -1), `AZ_START` 85 | bit-exact at every pass; target at cell 128.0077 and sample 136.0017, equal to float64; SQNR 134.40 dB | |
+| `test-top-saturate` | 512 x 512 random scene, shifts up to 96.13 cells, 95 lines saturated | bit-exact at every pass; DONE_STATUS.SHIFT_SAT set as in the model; SQNR 131.66 dB | |
+| `test-model` | float64 model against NumPy's own chain with its own interpolation, three scenes, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
+| `test-model` | L-band point target at 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, azimuth ISLR -17.56 and -27.87 dB | |
 | `test-fft` | 16,384-point forward FFT against float64 | 137.3 dB | at least 120 dB |
 | `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
-| top tests | simulation speed | 22,000 to 37,000 cycles per second | |
+| top tests | simulation speed, on a machine at a load average of 22 | 7,200 to 21,700 cycles per second | |
 
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
 placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
@@ -160,7 +166,9 @@ is waived as equivalent after reset, with the reason in
   model.
 - CI takes well over the ten minutes it aims at: `.ci/run` took 36 minutes
   on this machine, mainly for the 2,048 x 2,048 runs (about eight minutes
-  each) and the mutants.
+  each) and the mutants. `test-top-point2k` and `test-top-rate` now share
+  one run, so `make test` has two of these runs instead of three, but CI has
+  not been timed again since.
 - `lip_rcmc` keeps its window buffers in flip-flops (about 52,000 flops), and
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, so both
   are large.
