@@ -194,7 +194,8 @@ task test_chain(int kind, int log2_size, bit preload, int variant = 0, bit late_
       if (late_centroid && pass == 2) begin
         stage_job(job);
         update(slot, ok, reason);
-        check(ok && reason == 0, $sformatf("UPDATE of the centroid: ok %0d reason %0d", ok, reason));
+        check(ok && reason == 0, $sformatf("UPDATE of the centroid: ok %0d reason %0d", ok, reason
+              ));
       end
       next++;
       pass_start = cycle;

@@ -57,7 +57,9 @@ task test_point_rate();
   if (log2_size == 11)
     check(tb_chain_shifts("in_band") > AcceptanceShiftMinCells, $sformatf(
           "shift at the band edges %.2f cells, wanted over %.0f",
-          tb_chain_shifts("in_band"),
+          tb_chain_shifts(
+              "in_band"
+          ),
           AcceptanceShiftMinCells
           ));
   check(tb_chain_shifts("start") > 0 && tb_chain_shifts("end") > 0,
@@ -128,22 +130,27 @@ endtask
 // from the ports. Firmware sets the centroid and its AZ_START by UPDATE at
 // the hold after the raw pass, as it would after reading the DCE results.
 task test_centroid(int variant);
-  int ambiguity;
+  int  ambiguity;
   real position;
   test_chain(0, 9, 0, variant, 1);
   ambiguity = int'(signed'(8'(tb_chain_get("geo4"))));
-  $display("%s: centroid word 0x%08h, ambiguity %0d, AZ_START %0d", test_name,
-           32'(tb_chain_get("geo3")), ambiguity, tb_chain_get("azimuth_start"));
+  $display("%s: centroid word 0x%08h, ambiguity %0d, AZ_START %0d", test_name, 32'(tb_chain_get(
+           "geo3")), ambiguity, tb_chain_get("azimuth_start"));
   check(ambiguity == (variant == SceneCentroidHigh ? 1 : -1), $sformatf(
         "ambiguity number %0d", ambiguity));
   position = tb_chain_figure("azimuth_position_f64");
   check(finite(position) && magnitude(position - real'(tb_chain_get("target_sample"))) < 0.5,
-        $sformatf("float64 target at output sample %.3f, AZ_START puts it at %0d", position,
-                  tb_chain_get("target_sample")));
+        $sformatf(
+        "float64 target at output sample %.3f, AZ_START puts it at %0d",
+        position,
+        tb_chain_get(
+            "target_sample"
+        )
+        ));
   position = tb_chain_figure("range_position_f64");
   check(finite(position) && magnitude(position - real'(tb_chain_get("target_cell"))) < 0.5,
-        $sformatf("float64 target at range cell %.3f, placed at %0d", position,
-                  tb_chain_get("target_cell")));
+        $sformatf(
+        "float64 target at range cell %.3f, placed at %0d", position, tb_chain_get("target_cell")));
 endtask
 
 // Random scene whose outer bins shift by about 96 cells
