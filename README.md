@@ -111,6 +111,15 @@ simulation speeds are low.
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
 | top tests | simulation speed, on a machine at a load average of 22 | 7,200 to 21,700 cycles per second | |
 
+The top-level point and random scenes use an L-band geometry with real
+migration: 0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of
+1,000 Hz and 0.6 m cells (250 MHz sampling). The beam is sized so that the
+aperture fills 41 % of the segment. Point scenes carry a target near the first
+and one near the last valid range cell besides the measured one. The edge and
+saturation scenes raise the PRF to 1,500 and 2,000 Hz, and the centroid scenes
+use X band (0.031 m at 600 km, 1,500 Hz). Every top-level test prints the
+largest shift of its scene.
+
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
 placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 (the FFT with zero port delay):
