@@ -113,6 +113,20 @@ simulation speeds are low.
 | `test-top-read_error` | 512 x 512 job of channel 1 after a read error stopped the channel 0 job, every pass compared | bit-exact | |
 | `test-top-abort_reads` | reads outstanding on the port (AR minus last R beats) when ABORT0 lands in pass B, while channel 1 ingests and its job waits | 128; the channel 1 job bit-exact at every pass | at least 128 |
 | `test-top-stats` | ingest counters and ring of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset, against the C ingest model | every counter and ring word exact | |
+| `test-top-point2k` | SQNR of the SLC against the float64 model, 2,048 x 2,048 point targets, -35 dB Taylor windows, RCMC shifts up to 18.31 cells in the Doppler band and 24.08 cells over all bins | 133.63 dB | at least 110 dB |
+| `test-top-random2k` | SQNR, 2,048 x 2,048 random scene, shifts up to 24.08 cells | 130.89 dB | at least 110 dB |
+| `test-top-point2k` | peak position, range and azimuth | 512.0167 and 600.0000, equal to float64 | within 0.02 cell |
+| `test-top-point2k` | PSLR, range and azimuth | -29.698 and -33.075 dB, equal to float64 | within 0.05 dB, at most -16 dB |
+| `test-top-point2k` | ISLR, range and azimuth | -27.118 and -28.087 dB, equal to float64 | within 0.05 dB, at most -13 dB |
+| `test-top-rate` | cycles per pixel, whole RD job on the point scene of `test-top-point2k` (same run), read latency 100 to 250 | 2.389 | at most 2.8 |
+| `test-top-chain` | 1,024 x 1,024 point targets through the stream ports, shifts up to 24.05 cells, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 135.38 dB | |
+| `test-top-preload` | 512 x 512 random scene, shifts up to 24.03 cells, every pass compared | bit-exact; SQNR 131.71 dB | |
+| `test-top-edge` | 512 x 512 random scene, shifts up to 54.07 cells, taps off the line start on 289 output cells and off its end on 11,036 | bit-exact at every pass; SQNR 131.67 dB | |
+| `test-top-centroid-high` | 512 x 512 point targets through the stream ports, centroid 1.47 PRF (ambiguity 1) set by UPDATE after pass A, `AZ_START` 155, shifts up to 7.46 cells | bit-exact at every pass; target at cell 128.0077 and sample 135.9987 (placed at 128 and 136), equal to float64; SQNR 134.63 dB | |
+| `test-top-centroid-low` | the same with centroid -1.47 PRF (ambiguity -1), `AZ_START` 85 | bit-exact at every pass; target at cell 128.0077 and sample 136.0017, equal to float64; SQNR 134.40 dB | |
+| `test-top-saturate` | 512 x 512 random scene, shifts up to 96.13 cells, 95 lines saturated | bit-exact at every pass; DONE_STATUS.SHIFT_SAT set as in the model; SQNR 131.66 dB | |
+| `test-model` | float64 model against NumPy's own chain with its own interpolation, three scenes, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
+| `test-model` | L-band point target at 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, azimuth ISLR -17.56 and -27.87 dB | |
 | `test-fft` | 16,384-point forward FFT against float64 | 137.3 dB | at least 120 dB |
 | `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
@@ -122,7 +136,16 @@ simulation speeds are low.
 | `test-out` | samples per cycle into the output pass, SLC, uint16 1 x 1 and binary32 3 x 5 looks | 2 (8,192 beats in 8,205 cycles, setup after the pass start included) | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
 | `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited for a shift word, phasor beats per cycle | 0, 16,384 beats in 16,399 cycles | |
-| top tests | simulation speed | 22,000 to 37,000 cycles per second | |
+| top tests | simulation speed, on a machine at a load average of 22 | 7,200 to 21,700 cycles per second | |
+
+The top-level point and random scenes use an L-band geometry with real
+migration: 0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of
+1,000 Hz and 0.6 m cells (250 MHz sampling). The beam is sized so that the
+aperture fills 41 % of the segment. Point scenes carry a target near the first
+and one near the last valid range cell besides the measured one. The edge and
+saturation scenes raise the PRF to 1,500 and 2,000 Hz, and the centroid scenes
+use X band (0.031 m at 600 km, 1,500 Hz). Every top-level test prints the
+largest shift of its scene.
 
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
 placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
@@ -176,6 +199,16 @@ is waived as equivalent after reset, with the reason in
   (`test-top-power3x5`, `test-top-power8x8`) on one scene size, and with an
   `AZ_START` that does not wrap the trim window. Every other look count is
   covered at unit level (`test-out`).
+- `test-top-point2k` runs without STEP so that it can time the job, and
+  passes A and B are overwritten in place by then. At 2,048 x 2,048 only
+  passes C and D are compared exactly with the model. Every pass boundary is
+  compared on the 512 and 1,024 scenes (`test-top-chain`, `test-top-preload`,
+  `test-top-edge`, `test-top-centroid-high`, `test-top-centroid-low`,
+  `test-top-saturate`).
+- The centroid tests give UPDATE the centroid of the firmware's geometry,
+  not one estimated from the DCE results of the same run.
+- Detected power and multilook output formats are not built. SUBMIT rejects
+  them with BAD_FORMAT.
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
   global route (+87 ps setup, +11 ps hold) and was stopped in detailed
   routing with 3,673 violations left at 50 % of the first pass. No unit has a
@@ -218,6 +251,17 @@ is waived as equivalent after reset, with the reason in
 - `lip_out` grew from 35,294 to 101,485 cells (`synth-ctl`, LOG2_N = 10)
   with the power path: 18 adders and 6 multipliers, and the powers waiting
   for their place in the azimuth chain held in about 5,400 flops.
+- A 16,384-point job after a 1,024-point one is tested on the FFT alone
+  (`test-fft`), not as two top-level jobs, because a 16,384-point job is too
+  long for the simulation time CI allows.
+- After a read error stops one job, the test checks that the other
+  channel's next job ends clean, but does not compare its image with the
+  model.
+- CI takes well over the ten minutes it aims at: `.ci/run` took 36 minutes
+  on this machine, mainly for the 2,048 x 2,048 runs (about eight minutes
+  each) and the mutants. `test-top-point2k` and `test-top-rate` now share
+  one run, so `make test` has two of these runs instead of three, but CI has
+  not been timed again since.
 - `lip_rcmc` keeps its window buffers in flip-flops (about 52,000 flops), and
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, so both
   are large.
