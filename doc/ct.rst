@@ -38,6 +38,18 @@ tags.
    * - C
      - blocks (cp, g) with g outer and cp inner, one 2-beat burst each
 
+   * - T
+     - range window table (N_r x 4 bytes), then azimuth window table
+       (N_p x 4 bytes), 2-beat bursts
+   * - S1
+     - first the slot status words as in pass A, then for each cell pair in
+       order the blocks of the segment in pulse order, one beat per read
+   * - S2
+     - the auxiliary buffer in address order, one 2-beat burst per eight
+       samples
+   * - S3
+     - as D
+
 Every burst is split at 4 KB boundaries. With 2-beat reads the 256 entries
 allow up to 128 reads in flight, and at 250 cycles of latency a stream of two
 samples per cycle needs about 63 of them.
@@ -80,10 +92,31 @@ delay in the other passes.
      - 2 beats of (cell 2cp, cell 2cp+1)
      - end of each group
      - g in 7:2, bin in 1:0
+   * - T
+     - 8 window values on lane 0
+     - end of each table
+     - 0 for the range table, 1 for the azimuth table
+   * - S1
+     - up to 4 pulses of (cell 2cp, cell 2cp+1), converted
+     - end of each cell pair
+     - cp
+   * - S2
+     - 4 samples on lane 0
+     - end of each Doppler bin line
+     - bin
+   * - S3
+     - as D
+     - as D
+     - as D
 
-``eop`` is asserted with the last sample of the pass. In pass A each accepted
-sample is also sent on ``raw`` one cycle later, so ``lip_dce`` sees exactly
-the samples the datapath took. Note that ``raw`` has no ready.
+``eop`` is asserted with the last sample of the pass. In passes A and S1
+each accepted sample is also sent on ``raw`` one cycle later, so ``lip_dce``
+sees exactly the samples the datapath took. Note that ``raw`` has no ready.
+In pass A ``raw.data`` is the sample of the pulse line. In S1 ``raw.data`` is
+cell 2cp and ``raw.data_odd`` cell 2cp+1 of one pulse, in the order of the
+read stream (cell pair outer, pulses P0 to P0 + N_p - 1 inner), with
+``raw.last`` on the last pulse of each cell pair. ``raw.data_odd`` is 0 in
+pass A.
 
 The status beats of pass A are checked here as they arrive. Slot s of the
 segment is good when its first word holds P0 + j and bits 3:0 of its second
@@ -137,6 +170,69 @@ second write.
 At full size the buffer is four lines of 8,192 words. The one-port layout
 tiles them into 64 ``fakeram7_2048x39`` macros, where two-port RAMs took 512
 ``fakeregfile_128x64`` macros of about the same total area.
+
+CS modes
+--------
+
+The CS build reuses the three parts with four more pass types. Pass T is a
+table pass like W, with two lines. S3 is pass D in every respect. S1 and S2
+are described below.
+
+S1 reads the CS ring, whose blocks hold 2 cells by 4 slots (32 bytes, one
+beat). After the status beats, which are read and checked exactly as in pass
+A, the reader walks the cell pairs cp = 0 to N_r/2 - 1. For each it reads
+N_p/4 blocks starting at block u0 = (P0 mod S)/4, plus one more when P0 is not
+a multiple of 4, and wraps from block S/4 - 1 to block 0 of the same cell
+pair. Each read is one beat, so up to 256 reads are in flight. The emitter
+skips the first P0 mod 4 pulses of the first beat of a line and stops after
+the last pulse of the line, which is in the middle of the last beat when P0
+is not a multiple of 4. For P0 = 5,942 each line is 257 beats, of which the
+first gives pulses 2 and 3 and the last pulses 0 and 1. Both lanes of a pulse
+are converted by their own ``lip_i2f``, exactly as in pass A.
+
+The S1 write stream is two lanes of Doppler bins, and the write-combining
+buffer runs in its transposing mode to turn them into range lines. One W beat
+holds four cells of one bin, so two cell pairs are combined: the buffer keeps
+cell pair 2q in lines 0 and 1 and cell pair 2q + 1 in lines 2 and 3, bin k in
+line k mod 2 (or 2 + k mod 2) at word k/2. Beat (q, k) is lines k mod 2 and
+2 + k mod 2 at word k/2, with cells 4q to 4q + 3 in address order, and is
+written as a one-beat burst to aux base + (k * N_r + 4q) * 8. Beats leave in
+the order q outer, k inner. Bin k of pair 2q + 2 may be written only after
+beat (q, k) has been read out, and beat (q, k) only after pair 2q + 1 has
+written bin k, so the buffer is again a FIFO per word. The drain reads two
+lines at most every other cycle, which is the rate of the input (one word per
+cycle makes half a beat per cycle). A write that meets a drain read waits
+in the holding register as in pass A, and the next write always goes to the
+other line of the pair or to the other pair, so it never meets the held one.
+
+S2 reads the auxiliary buffer as one linear stream of 2-beat bursts, four
+samples per beat, and its write stream is pass A's: one lane, one line of
+N_r cells per Doppler bin, of which the valid cells are packed by the
+write-combining buffer in its pass A mode into work blocks (cp, pq), pq
+counting bin groups.
+
+.. list-table:: Writes per pass
+   :header-rows: 1
+
+   * - Pass
+     - Blocks
+     - Order
+   * - A, S2
+     - (cp, pq) of the valid cell pairs, 2-beat bursts
+     - pq outer, cp inner
+   * - B
+     - every work block, 2-beat bursts
+     - address order
+   * - C
+     - every work block, 2-beat bursts
+     - group order (g outer, cp inner)
+   * - S1
+     - auxiliary beats (q, k), one-beat bursts
+     - q outer, k inner
+
+Every block or beat of a pass is written exactly once, and in S1 and S2 the
+pass reads one buffer and writes another, so no write can overtake a read.
+A stop in S1 or S2 behaves as in pass A.
 
 Stop
 ----

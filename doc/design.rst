@@ -99,9 +99,41 @@ until ready.
    * - D
      - as B
      - lane 0 to FFT0 (inverse), lane 1 to FFT1 (inverse), both to out
+   * - T
+     - N_r range window values as line 0 (tag 0), then N_p azimuth window
+       values as line 1 (tag 1), lane 0, real part, imaginary +0
+     - ct to spmul ``in``
+   * - S1
+     - pairs of azimuth lines of the raw ring, lane 0 cell 2cp and lane 1
+       cell 2cp+1, N_p samples each (pulses P0 to P0 + N_p - 1), raw
+       samples converted to complex, in cell-pair order
+     - lane 0 to FFT0, lane 1 to FFT1 (both forward, N_p points), both back
+       to ct as two lanes
+   * - S2
+     - one auxiliary line per Doppler bin, bins 0 to N_p - 1, N_r samples
+       each, lane 0
+     - ct to spmul ``in``, ``out`` to FFT0 (forward, N_r), FFT0 to spmul
+       ``in2``, ``out2`` to FFT1 (inverse, N_r), FFT1 to spmul ``in3``,
+       ``out3`` to ct
+   * - S3
+     - as B
+     - as D
 
-In pass A the write stream into ``lip_ct`` is one lane, one range line per
-pulse with N_r samples, of which ``lip_ct`` keeps the valid cells.
+In passes A and S2 the write stream into ``lip_ct`` is one lane, one range
+line per pulse or Doppler bin with N_r samples, of which ``lip_ct`` keeps the
+valid cells. In passes B and S1 it is two lanes in the order of the read
+stream: Doppler bins 0 to N_p - 1 of cell 2cp on lane 0 and cell 2cp+1 on
+lane 1. ``tag`` is the low bits of the cell pair in passes B, D, S1 and S3,
+of the pulse in pass A and of the Doppler bin in pass S2.
+
+The CS build has three multiplier lanes in ``lip_spmul``, each with its own
+stream pair, because S2 multiplies one range line three times on its way
+through the two FFTs. ``spmul_in``/``spmul_out`` carry the Φ1 multiply,
+``spmul_in2``/``spmul_out2`` the Φ2 multiply with the range window and
+``spmul_in3``/``spmul_out3`` the Φ3 multiply with the azimuth window, all
+one lane at one sample per cycle. The RD build leaves the second and third
+pairs idle. In pass T ``lip_spmul`` writes entry i of the store from line 0
+(low word) and line 1 (high word).
 
 Pass C group order. Group g covers Doppler bins 4g to 4g+3 over the valid
 range cells. Each beat carries two adjacent cells of one bin, lane 0 cell 2cp

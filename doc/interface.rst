@@ -206,7 +206,7 @@ accepts B and R in every cycle outside reset.
      - ingest channel 1
    * - 2
      - write
-     - processing passes A, B and C (corner turn)
+     - processing passes A, B, C, S1 and S2 (corner turn)
    * - 3
      - write
      - output pass
@@ -640,9 +640,41 @@ An RD job runs the passes R, A, W, B, C, D in that order.
      - work buffer
      - output image
 
+A CS job runs the passes T, S1, S2, S3 in that order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Reads
+     - Writes
+   * - T
+     - range window table (N_r binary32), then azimuth window table (N_p
+       binary32)
+     - spectrum store, range window in the low word and azimuth window in
+       the high word of each entry
+   * - S1
+     - slot status words of the segment, then the CS ring, one cell pair at
+       a time
+     - auxiliary buffer, every range cell; Doppler centroid results
+   * - S2
+     - auxiliary buffer, one Doppler bin line at a time
+     - work buffer, valid range cells
+   * - S3
+     - work buffer
+     - output image
+
+S1 is the raw pass of the CS program. It starts only when ingest has
+finished the segment, it checks every slot status word of the segment and
+writes the Doppler centroid results exactly as pass A does, and a job with
+``JOB_CTRL.HOLD`` holds after it. S2 reads every cell of an auxiliary line but
+writes only the valid range cells 0 to N_r - N_c - 1, and S3 writes the same
+output image as pass D.
+
 The arithmetic of each pass is in the arithmetic specification. The azimuth
 window table is indexed relative to the Doppler centroid, as that
-specification describes.
+specification describes, and so is the range window table of pass T, whose
+entry i belongs to range frequency bin i.
 
 Memory layouts
 --------------
@@ -660,7 +692,8 @@ real part at the lower address.
    * - slot status
      - two words per slot at status base + s * 8
    * - range window table
-     - N_c binary32 values, entry i at base + i * 4
+     - N_c binary32 values in the RD build and N_r in the CS build, entry i at
+       base + i * 4
    * - replica
      - N_c complex binary32 samples, sample i at base + i * 8
    * - azimuth window table
@@ -672,9 +705,31 @@ real part at the lower address.
    * - output image
      - range cell r at out base + r * OUT_STRIDE, azimuth sample j at
        + j * 8, for r below N_r - N_c and j below N_p - L_sa
+   * - CS raw ring
+     - blocks of 2 range cells by 4 ring slots of raw samples; block (cp, u)
+       at ring base + (cp * S/4 + u) * 32 for S = 2^``LOG2_SLOTS``; sample
+       (cell 2cp + a, slot 4u + b) at block + (2b + a) * 4
+   * - auxiliary buffer (CS)
+     - one line per Doppler bin k, all N_r range cells; sample (cell r,
+       bin k) at aux base + (k * N_r + r) * 8
 
 The work buffer takes (N_r - N_c) * N_p * 8 bytes. Only cell pairs below
-(N_r - N_c)/2 are written.
+(N_r - N_c)/2 are written. In the CS build the second index of a work block
+always counts Doppler bins, because S2 writes it from the range lines of
+Doppler bins 4pq to 4pq + 3.
+
+The auxiliary buffer takes N_r * N_p * 8 bytes, so 2 MB at 512 by 512. Every
+line is written in full, because S2 needs the whole range line for its range
+FFT. A segment of the CS ring occupies the same slots as in the RD ring, and a
+cell pair's N_p pulses lie in N_p/4 consecutive blocks, plus one more when P0
+is not a multiple of 4. For example, with P0 = 5,942 and 2^13 slots the first
+pulse is in slot 5,942, which is b = 2 of block (cp, 1,485), and
+the last pulse of a segment of 1,024 is in slot 6,965, which is b = 1 of
+block (cp, 1,741).
+
+The auxiliary buffer, the work buffer, the Doppler centroid results and the
+output image must not overlap each other or the ring, because S2 reads the
+auxiliary buffer while it writes the work buffer.
 
 Doppler centroid results
 ------------------------
@@ -712,7 +767,7 @@ to the ambiguity number.
      - Im C_b, little-endian
 
 The results take N_r/4 bytes (64 bytes at N_r = 256, 4 KB at N_r = 16,384).
-Every RD job writes them after the last sample of its pass A, with write ID
+Every job writes them after the last sample of its raw pass (A or S1), with write ID
 4, in INCR bursts of whole beats with every strobe set, split at 4 KB
 boundaries. Pass A ends only after each of these bursts has its B response,
 so the results are in memory at the hold. The result area must not overlap
