@@ -1,11 +1,13 @@
 // Corner turn. Every processing read of a job goes through this unit, which
-// streams the data to the datapath, and the writes of passes A, B and C come
-// back through it. The pass parameters are registered at start and the reader,
-// emitter and writer begin one cycle later. busy covers every read and every
-// B response of the pass.
+// streams the data to the datapath, and the writes of passes A, B, C, S1 and
+// S2 come back through it. The pass parameters are registered at start and the
+// reader, emitter and writer begin one cycle later. busy covers every read and
+// every B response of the pass. The CS passes exist only in the CS build, and
+// S3 runs as pass D.
 module lip_ct
   import lip_pkg::*;
 #(
+    parameter int BUILD = BUILD_RD,
     parameter int LOG2_N = LOG2_N_MAX,
     parameter int RBUF_LOG2 = 8
 ) (
@@ -21,8 +23,11 @@ module lip_ct
            lip_evt_if.ct     evt
 );
 
+  localparam bit CS = BUILD == BUILD_CS;
+
   logic go;
   logic stop;
+  pass_t pass_in;
   logic stop_late;
 
   pass_t pass_q;
@@ -35,6 +40,7 @@ module lip_ct
   addr_t work_base;
   addr_t rtable_base;
   addr_t atable_base;
+  addr_t aux_base;
   addr_t ring_base;
   addr_t status_base;
   logic [4:0] log2_slots;
@@ -54,6 +60,13 @@ module lip_ct
   logic emit_active;
   logic wr_active;
 
+  // Pass type as the parts see it
+  always_comb begin
+    pass_in = pass.ctl.pass;
+    if (pass_in == PASS_S3) pass_in = PASS_D;
+    if (!CS && pass_in inside {PASS_T, PASS_S1, PASS_S2}) pass_in = PASS_NONE;
+  end
+
   // Pass parameters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,7 +76,7 @@ module lip_ct
     end else begin
       go <= pass.ctl.start && !pass.ctl.stop;
       stop_late <= go && pass.ctl.stop;
-      if (pass.ctl.start) pass_q <= pass.ctl.pass;
+      if (pass.ctl.start) pass_q <= pass_in;
     end
   end
 
@@ -75,10 +88,12 @@ module lip_ct
       replica <= pass.ctl.prm.replica;
       cell_pairs <= LOG2_N'(((LOG2_N + 1)'(1) << pass.ctl.prm.log2_nr) -
                             pass.ctl.prm.chirp_len[LOG2_N:0] >> 1);
+      if (pass_in == PASS_S1) cell_pairs <= LOG2_N'(((LOG2_N + 1)'(1) << pass.ctl.prm.log2_nr) >> 1);
       p0 <= pass.ctl.prm.p0;
       work_base <= pass.ctl.prm.work_base;
       rtable_base <= pass.ctl.prm.rtable_base;
       atable_base <= pass.ctl.prm.atable_base;
+      aux_base <= pass.ctl.prm.aux_base;
       ring_base <= pass.ctl.ring.ring_base;
       status_base <= pass.ctl.ring.status_base;
       log2_slots <= pass.ctl.ring.log2_slots;
@@ -106,6 +121,7 @@ module lip_ct
       .work_base      (work_base),
       .rtable_base    (rtable_base),
       .atable_base    (atable_base),
+      .aux_base       (aux_base),
       .ring_base      (ring_base),
       .status_base    (status_base),
       .log2_slots     (log2_slots),
@@ -156,6 +172,7 @@ module lip_ct
       .log2_np         (log2_np),
       .cell_pairs      (cell_pairs),
       .work_base       (work_base),
+      .aux_base        (aux_base),
       .active          (wr_active),
       .writes_in_flight(writes_in_flight),
       .wr              (wr),

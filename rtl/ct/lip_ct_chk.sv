@@ -18,7 +18,9 @@ module lip_ct_chk
     input pass_t pass,
     input logic busy,
     input addr_t work_base,
+    input addr_t aux_base,
     input logic [LOG2_N-1:0] cell_pairs,
+    input log2n_t log2_nr,
     input log2n_t log2_np,
 
     input logic ar_valid,
@@ -47,8 +49,7 @@ module lip_ct_chk
 
     input logic [3:0] wcb_write,
     input logic [LOG2_N-2:0] wcb_write_addr,
-    input logic wcb_read_low,
-    input logic wcb_read_high,
+    input logic [3:0] wcb_read,
     input logic [LOG2_N-2:0] wcb_read_addr,
     input logic wcb_hold,
     input logic [1:0] wcb_hold_line,
@@ -60,7 +61,7 @@ module lip_ct_chk
 
   localparam int RBUF_DEPTH = 1 << RBUF_LOG2;
   localparam int WORDS = 1 << (LOG2_N - 1);
-  localparam int BLOCK_W = 2 * LOG2_N - 3;
+  localparam int BLOCK_W = 2 * LOG2_N - 2;
   localparam bit TRACK = BLOCK_W <= TRACK_LOG2;
   localparam int BLOCKS = TRACK ? (1 << BLOCK_W) : 1;
 
@@ -126,13 +127,8 @@ module lip_ct_chk
       for (int i = 0; i < 4; i++) begin
         if (wcb_write[i]) wcb_full[i][wcb_write_addr] <= 1'b1;
       end
-      if (wcb_read_low) begin
-        wcb_full[0][wcb_read_addr] <= 1'b0;
-        wcb_full[1][wcb_read_addr] <= 1'b0;
-      end
-      if (wcb_read_high) begin
-        wcb_full[2][wcb_read_addr] <= 1'b0;
-        wcb_full[3][wcb_read_addr] <= 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        if (wcb_read[i]) wcb_full[i][wcb_read_addr] <= 1'b0;
       end
     end
   end
@@ -141,21 +137,16 @@ module lip_ct_chk
     a_wcb_refill :
     assert property (@(posedge clk) disable iff (!rst_n)
       wcb_write[i] |-> !wcb_full[i][wcb_write_addr]);
+    a_wcb_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wcb_read[i] |-> wcb_full[i][wcb_read_addr]);
   end
 
-  a_wcb_drain_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wcb_read_low |-> wcb_full[0][wcb_read_addr] && wcb_full[1][wcb_read_addr]);
-  a_wcb_drain_high :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wcb_read_high |-> wcb_full[2][wcb_read_addr] && wcb_full[3][wcb_read_addr]);
-
-  // A held write retires alone, on a line that is not being read
+  // A held write retires on a line that is neither read nor written anew
   a_wcb_hold_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wcb_hold |-> !(wcb_hold_line[1] ? wcb_read_high : wcb_read_low));
+  assert property (@(posedge clk) disable iff (!rst_n) wcb_hold |-> !wcb_read[wcb_hold_line]);
   a_wcb_hold_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) wcb_hold |-> wcb_write == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) wcb_hold |-> !wcb_write[wcb_hold_line]);
 
   // Every block written once per pass, never before its read, never read while written
   if (TRACK) begin : g_track
@@ -177,11 +168,14 @@ module lip_ct_chk
     logic [BLOCK_W-1:0] aw_block;
     logic [BLOCK_W:0] blocks;
 
+    // S1 writes one-beat blocks of the auxiliary buffer
     assign ar_block = BLOCK_W'((ar_addr - work_base) >> 6);
-    assign aw_block = BLOCK_W'((aw_addr - work_base) >> 6);
-    assign block_pass = pass_q inside {PASS_B, PASS_C, PASS_D};
-    assign writes_pass = pass_q inside {PASS_A, PASS_B, PASS_C};
-    assign blocks = (BLOCK_W + 1)'(cell_pairs) << (log2_np - log2n_t'(2));
+    assign aw_block = (pass_q == PASS_S1) ? BLOCK_W'((aw_addr - aux_base) >> 5) :
+        BLOCK_W'((aw_addr - work_base) >> 6);
+    assign block_pass = pass_q inside {PASS_B, PASS_C, PASS_D, PASS_S3};
+    assign writes_pass = pass_q inside {PASS_A, PASS_B, PASS_C, PASS_S1, PASS_S2};
+    assign blocks = (pass_q == PASS_S1) ? (BLOCK_W + 1)'(1) << (log2_nr + log2_np - log2n_t'(2)) :
+        (BLOCK_W + 1)'(cell_pairs) << (log2_np - log2n_t'(2));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -258,7 +252,9 @@ bind lip_ct lip_ct_chk #(
     .pass           (pass.ctl.pass),
     .busy           (busy),
     .work_base      (work_base),
+    .aux_base       (aux_base),
     .cell_pairs     (cell_pairs),
+    .log2_nr        (log2_nr),
     .log2_np        (log2_np),
     .ar_valid       (rd.ar_valid),
     .ar_ready       (rd.ar_ready),
@@ -282,10 +278,9 @@ bind lip_ct lip_ct_chk #(
     .out_tag        (rd_out.tag),
     .out_stopping   (u_emit.stopping),
     .wcb_write      (u_wr.u_wcb.write_enable),
-    .wcb_write_addr (u_wr.u_wcb.pair[LOG2_N-2:0]),
-    .wcb_read_low   (u_wr.u_wcb.read_low),
-    .wcb_read_high  (u_wr.u_wcb.read_high),
-    .wcb_read_addr  (u_wr.u_wcb.drain_pair[LOG2_N-2:0]),
+    .wcb_write_addr (u_wr.u_wcb.word),
+    .wcb_read       (u_wr.u_wcb.read_enable),
+    .wcb_read_addr  (u_wr.u_wcb.read_addr),
     .wcb_hold       (u_wr.u_wcb.hold_valid),
     .wcb_hold_line  (u_wr.u_wcb.hold_line),
     .pipe_push      (u_emit.pipe_push),

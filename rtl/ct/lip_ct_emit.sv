@@ -1,8 +1,9 @@
 // Corner-turn emitter. Beats leave the return buffer in read order, are split
 // into stream samples for the pass and go out on rd_out through a small FIFO.
 // Each sample is launched only when the FIFO has room for it, so the pipeline
-// itself never stalls. In pass A the slot status beats come first and are
-// checked here, and raw samples are converted and tapped for lip_dce.
+// itself never stalls. In passes A and S1 the slot status beats come first
+// and are checked here, and raw samples are converted and tapped for lip_dce.
+// An S1 line starts at pulse P0 mod 4 of its first beat.
 module lip_ct_emit
   import lip_pkg::*;
 #(
@@ -38,18 +39,19 @@ module lip_ct_emit
   localparam int OUT_DEPTH = 8;
   localparam int LINE_W = LOG2_N + 2;
   localparam int LANES_W = 2 * CPLX_W;
-  localparam int OUT_W = LANES_W + 32 + 2 + TAG_W;
+  localparam int OUT_W = LANES_W + 64 + 2 + TAG_W;
   localparam int PIPE = I2F_LAT + 1;
 
   typedef enum logic [1:0] {
     ELEM_WORD,
     ELEM_CPLX,
-    ELEM_PAIR
+    ELEM_PAIR,
+    ELEM_RAW_PAIR
   } elem_t;
 
   typedef struct packed {
     logic [LANES_W-1:0] lanes;
-    logic [31:0] raw;
+    logic [63:0] raw;
     logic last;
     logic eop;
     tag_t tag;
@@ -60,6 +62,8 @@ module lip_ct_emit
   pass_t pass_q;
   elem_t elem_kind;
   logic [2:0] sub_last;
+  logic [2:0] sub_first;
+  logic raw_pass;
   logic [LINE_W-1:0] line_last;
   logic [LOG2_N:0] lines_last;
 
@@ -101,6 +105,7 @@ module lip_ct_emit
   logic [PIPE-1:0] pipe_valid;
   elem_rec_t pipe[PIPE];
   cplx_t converted;
+  cplx_t converted_odd;
   elem_rec_t pipe_out;
   logic pipe_push;
   logic pipe_drop;
@@ -121,12 +126,15 @@ module lip_ct_emit
       running  <= 1'b0;
       stopping <= 1'b0;
       pass_q   <= PASS_NONE;
+      raw_pass <= 1'b0;
     end else begin
       if (go) begin
         pass_q <= pass;
         stopping <= 1'b0;
         running <= 1'b1;
         sub_last <= 3'd7;
+        sub_first <= '0;
+        raw_pass <= pass inside {PASS_A, PASS_S1};
         elem_kind <= ELEM_WORD;
         lines_last <= '0;
         unique case (pass)
@@ -148,6 +156,23 @@ module lip_ct_emit
             sub_last   <= 3'd1;
             elem_kind  <= ELEM_PAIR;
           end
+          PASS_T: begin
+            line_last  <= LINE_W'(n_r) - LINE_W'(1);
+            lines_last <= (LOG2_N + 1)'(1);
+          end
+          PASS_S1: begin
+            line_last  <= LINE_W'(n_p) - LINE_W'(1);
+            lines_last <= (LOG2_N + 1)'(cell_pairs) - (LOG2_N + 1)'(1);
+            sub_last   <= 3'd3;
+            sub_first  <= 3'(p0[1:0]);
+            elem_kind  <= ELEM_RAW_PAIR;
+          end
+          PASS_S2: begin
+            line_last  <= LINE_W'(n_r) - LINE_W'(1);
+            lines_last <= n_p - (LOG2_N + 1)'(1);
+            sub_last   <= 3'd3;
+            elem_kind  <= ELEM_CPLX;
+          end
           PASS_C: begin
             line_last  <= (LINE_W'(cell_pairs) << 2) - LINE_W'(1);
             lines_last <= (n_p >> 2) - (LOG2_N + 1)'(1);
@@ -158,6 +183,9 @@ module lip_ct_emit
         endcase
       end else if (running && stop) begin
         stopping <= 1'b1;
+      end else if (running && !stopping && emit && elem_last && pass_q == PASS_T) begin
+        // Second table of pass T
+        line_last <= LINE_W'(n_p) - LINE_W'(1);
       end else if (running && stopping) begin
         if (reads_idle && stored == '0 && beat_level == '0 && out_level == '0) begin
           running  <= 1'b0;
@@ -210,20 +238,21 @@ module lip_ct_emit
   assign discard = (stopping || stop) && head_valid;
   assign elem_last = elem == line_last;
   assign elem_eop = elem_last && (line == lines_last);
-  assign head_pop = check || discard || (emit && (sub == sub_last || elem_eop));
+  assign head_pop = check || discard || (emit && (sub == sub_last || elem_last));
 
   always_comb begin
     elem_rec = '0;
     elem_rec.last = elem_last;
     elem_rec.eop = elem_eop;
-    elem_rec.raw = head[32*sub+:32];
+    elem_rec.raw = 64'(head[32*sub+:32]);
     unique case (elem_kind)
       ELEM_CPLX: elem_rec.lanes = LANES_W'(head[64*sub[1:0]+:64]);
+      ELEM_RAW_PAIR: elem_rec.raw = head[64*sub[1:0]+:64];
       ELEM_PAIR: elem_rec.lanes = head[128*sub[0]+:128];
       default:   elem_rec.lanes = LANES_W'(head[32*sub+:32]);
     endcase
     unique case (pass_q)
-      PASS_A, PASS_B, PASS_D: elem_rec.tag = TAG_W'(line);
+      PASS_A, PASS_B, PASS_D, PASS_T, PASS_S1, PASS_S2: elem_rec.tag = TAG_W'(line);
       PASS_C: elem_rec.tag = TAG_W'({line, elem[1:0]});
       default: elem_rec.tag = '0;
     endcase
@@ -236,12 +265,13 @@ module lip_ct_emit
       line <= '0;
       elems_done <= 1'b0;
     end else if (go) begin
-      sub <= '0;
+      sub <= (pass == PASS_S1) ? 3'(p0[1:0]) : '0;
       elem <= '0;
       line <= '0;
       elems_done <= 1'b0;
     end else if (emit) begin
-      sub  <= (sub == sub_last || elem_eop) ? '0 : sub + 3'd1;
+      if (elem_last) sub <= sub_first;
+      else sub <= (sub == sub_last) ? '0 : sub + 3'd1;
       elem <= elem_last ? '0 : elem + LINE_W'(1);
       if (elem_last) line <= line + (LOG2_N + 1)'(1);
       if (elem_eop) elems_done <= 1'b1;
@@ -273,7 +303,8 @@ module lip_ct_emit
       status_first <= 1'b1;
     end else if (go) begin
       bad_pending  <= '0;
-      status_left  <= (pass == PASS_A) ? (n_p >> 2) + (LOG2_N + 1)'(p0[1:0] != 2'd0) : '0;
+      status_left  <= (pass inside {PASS_A, PASS_S1}) ?
+          (n_p >> 2) + (LOG2_N + 1)'(p0[1:0] != 2'd0) : '0;
       status_first <= 1'b1;
       expect_high  <= p0[31:2];
     end else if (stop || stopping) begin
@@ -310,13 +341,22 @@ module lip_ct_emit
   lip_i2f u_i2f (
       .clk(clk),
       .en (1'b1),
-      .raw(pipe[0].raw),
+      .raw(pipe[0].raw[31:0]),
       .y  (converted)
+  );
+
+  // Second lane of S1, cell 2cp+1
+  lip_i2f u_i2f_odd (
+      .clk(clk),
+      .en (1'b1),
+      .raw(pipe[0].raw[63:32]),
+      .y  (converted_odd)
   );
 
   always_comb begin
     pipe_out = pipe[PIPE-1];
     if (pass_q == PASS_A) pipe_out.lanes = LANES_W'(converted);
+    if (pass_q == PASS_S1) pipe_out.lanes = {converted_odd, converted};
   end
 
   assign pipe_push = pipe_valid[PIPE-1] && !stopping;
@@ -359,12 +399,13 @@ module lip_ct_emit
     if (!rst_n) begin
       raw.valid <= 1'b0;
     end else begin
-      raw.valid <= rd_out.valid && rd_out.ready && (pass_q == PASS_A);
+      raw.valid <= rd_out.valid && rd_out.ready && raw_pass;
     end
   end
 
   always_ff @(posedge clk) begin
-    raw.data <= out_head.raw;
+    raw.data <= out_head.raw[31:0];
+    raw.data_odd <= out_head.raw[63:32];
     raw.last <= out_head.last;
     raw.eop  <= out_head.eop;
   end

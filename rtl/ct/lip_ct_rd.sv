@@ -1,8 +1,10 @@
 // Corner-turn reader. It walks the read addresses of the pass as bursts,
 // reserves room in the return buffer for every burst before its AR goes out,
-// and writes each returning beat into that buffer. Passes R and W read one
-// table linearly, pass A reads the slot status words and then one ring slot
-// per pulse, and passes B, C and D read one two-beat burst per work block.
+// and writes each returning beat into that buffer. Passes R, W and T read
+// tables linearly, pass A reads the slot status words and then one ring slot
+// per pulse, and passes B, C and D read one two-beat burst per work block. S1
+// reads the status words too and then the CS ring one block per read, cell
+// pair by cell pair, and S2 reads the auxiliary buffer linearly.
 module lip_ct_rd
   import lip_pkg::*;
 #(
@@ -24,6 +26,7 @@ module lip_ct_rd
     input addr_t work_base,
     input addr_t rtable_base,
     input addr_t atable_base,
+    input addr_t aux_base,
     input addr_t ring_base,
     input addr_t status_base,
     input logic [4:0] log2_slots,
@@ -56,6 +59,8 @@ module lip_ct_rd
     ST_SLOT,
     ST_SLOT_SHIFT,
     ST_SLOT_ADDR,
+    ST_COLUMN_START,
+    ST_COLUMN_ADDR,
     ST_LINEAR,
     ST_DRAIN
   } state_t;
@@ -77,6 +82,15 @@ module lip_ct_rd
   logic [19:2] slot_first;
   logic [17:0] status_beat;
   addr_t slot_offset;
+  logic second_table;
+
+  // CS ring walk, one column of blocks per cell pair
+  addr_t column_base;
+  logic [17:0] block;
+  logic [LOG2_N:0] line_beats;
+  logic [LOG2_N:0] beats_left;
+  logic column_wrap;
+  logic line_end;
 
   logic [RBUF_LOG2:0] credits;
   logic [RBUF_LOG2:0] write_ptr;
@@ -116,6 +130,8 @@ module lip_ct_rd
   assign r_end = rd.r_valid && rd.r_last;
   assign last_group = group == groups - LOG2_N'(1);
   assign last_cell_pair = cell_pair == cell_pairs - LOG2_N'(1);
+  assign column_wrap = block == 18'(slot_mask >> 2);
+  assign line_end = beats_left == (LOG2_N + 1)'(1);
 
   // Address walk
   always_ff @(posedge clk) begin
@@ -154,7 +170,17 @@ module lip_ct_rd
               max_burst <= LEN_W'(TABLE_BURST);
               left <= LEFT_W'(n_p >> 3);
             end
-            PASS_A: begin
+            PASS_T: begin
+              addr <= rtable_base;
+              max_burst <= LEN_W'(BLOCK_BURST);
+              left <= LEFT_W'(n_r >> 3);
+            end
+            PASS_S2: begin
+              addr <= aux_base;
+              max_burst <= LEN_W'(BLOCK_BURST);
+              left <= LEFT_W'(1) << (log2_nr + log2_np - log2n_t'(3));
+            end
+            PASS_A, PASS_S1: begin
               slot_mask <= 20'((21'd1 << log2_slots) - 21'd1);
               max_burst <= LEN_W'(1);
               left <= LEFT_W'(n_p >> 2) + LEFT_W'(p0_low[1:0] != 2'd0);
@@ -177,6 +203,7 @@ module lip_ct_rd
             default: state <= ST_IDLE;
           endcase
           pulse <= '0;
+          second_table <= 1'b0;
         end
 
         ST_STATUS_START: begin
@@ -197,8 +224,8 @@ module lip_ct_rd
               addr <= addr + addr_t'(BEAT_BYTES);
             end
             if (left == LEFT_W'(1)) begin
-              max_burst <= LEN_W'(RAW_BURST);
-              state <= ST_SLOT;
+              max_burst <= (pass_q == PASS_S1) ? LEN_W'(1) : LEN_W'(RAW_BURST);
+              state <= (pass_q == PASS_S1) ? ST_COLUMN_START : ST_SLOT;
             end
           end
         end
@@ -221,11 +248,52 @@ module lip_ct_rd
           state <= ST_LINEAR;
         end
 
+        // First block of the segment in the column of cell pair 0
+        ST_COLUMN_START: begin
+          column_base <= ring_base;
+          stride <= addr_t'(8) << log2_slots;
+          row_addr <= ring_base + (addr_t'(slot_first) << 5);
+          line_beats <= (n_p >> 2) + (LOG2_N + 1)'(p0_low[1:0] != 2'd0);
+          cell_pair <= '0;
+          state <= ST_COLUMN_ADDR;
+        end
+
+        ST_COLUMN_ADDR: begin
+          addr <= row_addr;
+          block <= slot_first;
+          beats_left <= line_beats;
+          left <= LEFT_W'(1);
+          state <= ST_LINEAR;
+        end
+
         ST_LINEAR: begin
           if (load) begin
             left <= left - LEFT_W'(burst_len);
             addr <= addr + (addr_t'(burst_len) << 5);
-            if (pass_q == PASS_C) begin
+            if (pass_q == PASS_S1) begin
+              // One block per read, wrapping within the column
+              left <= LEFT_W'(1);
+              beats_left <= beats_left - (LOG2_N + 1)'(1);
+              if (column_wrap) begin
+                block <= '0;
+                addr  <= column_base;
+              end else begin
+                block <= block + 18'd1;
+              end
+              if (line_end) begin
+                cell_pair <= cell_pair + LOG2_N'(1);
+                column_base <= column_base + stride;
+                row_addr <= row_addr + stride;
+                addr <= row_addr + stride;
+                block <= slot_first;
+                beats_left <= line_beats;
+                if (last_cell_pair) state <= ST_DRAIN;
+              end
+            end else if (pass_q == PASS_T && !second_table && left == LEFT_W'(burst_len)) begin
+              second_table <= 1'b1;
+              addr <= atable_base;
+              left <= LEFT_W'(n_p >> 3);
+            end else if (pass_q == PASS_C) begin
               left <= LEFT_W'(BLOCK_BURST);
               if (last_cell_pair) begin
                 cell_pair <= '0;

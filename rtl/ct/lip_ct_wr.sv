@@ -1,8 +1,9 @@
-// Corner-turn writer for passes A, B and C. Finished blocks wait as two W
+// Corner-turn writer for passes A, B, C, S1 and S2. Finished blocks wait as W
 // beats in a small FIFO, and an AW goes out only for a block whose beats are
 // all there, so the W beats owed to issued AWs can always be sent, also after
-// a stop. Pass A blocks come from the write-combining buffer, and passes B and
-// C pair up stream beats in the order they arrive.
+// a stop. Pass A and S2 blocks come from the write-combining buffer, S1 beats
+// from its transposing mode, and passes B and C pair up stream beats in the
+// order they arrive.
 module lip_ct_wr
   import lip_pkg::*;
 #(
@@ -18,6 +19,7 @@ module lip_ct_wr
     input log2n_t log2_np,
     input logic [LOG2_N-1:0] cell_pairs,
     input addr_t work_base,
+    input addr_t aux_base,
 
     output logic active,
     output logic [8:0] writes_in_flight,
@@ -40,6 +42,8 @@ module lip_ct_wr
   logic stopping;
   pass_t pass_q;
   logic pass_a;
+  logic wcb_pass;
+  logic single_beat;
 
   // Block gathering
   logic [LEVEL_W-1:0] level;
@@ -74,6 +78,8 @@ module lip_ct_wr
   logic [BLOCK_W-1:0] blocks_ready;
   logic [BLOCK_W-1:0] blocks_left;
   logic [LOG2_N-1:0] cell_pair;
+  logic [LOG2_N-1:0] inner_last;
+  addr_t row_step;
   addr_t addr;
   addr_t row_addr;
   addr_t stride;
@@ -82,7 +88,9 @@ module lip_ct_wr
   logic [3:0] w_owed;
   logic discard;
 
-  assign pass_a = pass_q == PASS_A;
+  // Pass A and S2 use the buffer in its line mode, S1 in its transposing mode
+  assign pass_a = pass_q inside {PASS_A, PASS_S2};
+  assign wcb_pass = pass_a || single_beat;
 
   // Pass control
   always_ff @(posedge clk) begin
@@ -90,10 +98,12 @@ module lip_ct_wr
       running  <= 1'b0;
       stopping <= 1'b0;
       pass_q   <= PASS_NONE;
+      single_beat <= 1'b0;
     end else if (go) begin
       pass_q   <= pass;
       stopping <= 1'b0;
-      running  <= (pass == PASS_A) || (pass == PASS_B) || (pass == PASS_C);
+      single_beat <= pass == PASS_S1;
+      running  <= pass inside {PASS_A, PASS_B, PASS_C, PASS_S1, PASS_S2};
     end else if (running) begin
       if (stop) stopping <= 1'b1;
       if (!wr.aw_valid && w_owed == '0 && writes_in_flight == '0 && !wcb_active &&
@@ -107,7 +117,7 @@ module lip_ct_wr
   assign active = running;
 
   // Passes B and C, two stream beats to one W beat
-  assign gather_ready = running && !pass_a &&
+  assign gather_ready = running && !wcb_pass &&
       (stopping || (beats_left != '0 && (!gather_phase || level < LEVEL_W'(W_DEPTH))));
   assign gather_fire = wr_in.valid && gather_ready && !stopping;
   assign gather_push = gather_fire && gather_phase;
@@ -137,14 +147,15 @@ module lip_ct_wr
   ) u_wcb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .go         (go && pass == PASS_A),
+      .go         (go && pass inside {PASS_A, PASS_S1, PASS_S2}),
+      .transpose  (pass == PASS_S1),
       .stop       (stop),
       .log2_nr    (log2_nr),
       .log2_np    (log2_np),
       .cell_pairs (cell_pairs),
-      .in_valid   (wr_in.valid && pass_a),
+      .in_valid   (wr_in.valid && wcb_pass),
       .in_ready   (wcb_in_ready),
-      .in_data    (wr_in.data[0]),
+      .in_data    (wr_in.data),
       .block_space(level <= LEVEL_W'(W_DEPTH - 2)),
       .block_take (wcb_take),
       .beat_valid (wcb_valid),
@@ -153,11 +164,11 @@ module lip_ct_wr
       .active     (wcb_active)
   );
 
-  assign wr_in.ready = pass_a ? wcb_in_ready : gather_ready;
+  assign wr_in.ready = wcb_pass ? wcb_in_ready : gather_ready;
 
   // W beat FIFO, with room reserved for the WCB reads in flight
-  assign push = !stopping && (pass_a ? wcb_valid : gather_push);
-  assign push_rec = pass_a ?
+  assign push = !stopping && (wcb_pass ? wcb_valid : gather_push);
+  assign push_rec = wcb_pass ?
       '{last: wcb_last, data: wcb_data}
       : '{last: gather_last, data: {wr_in.data, gather_low}};
 
@@ -182,7 +193,8 @@ module lip_ct_wr
     end else if (go) begin
       level <= '0;
     end else begin
-      level <= level + (wcb_take ? LEVEL_W'(2) : '0) + LEVEL_W'(gather_push) - LEVEL_W'(fifo_pop);
+      level <= level + (wcb_take ? (single_beat ? LEVEL_W'(1) : LEVEL_W'(2)) : '0) +
+          LEVEL_W'(gather_push) - LEVEL_W'(fifo_pop);
     end
   end
 
@@ -205,21 +217,33 @@ module lip_ct_wr
 
       if (go) begin
         blocks_ready <= '0;
-        blocks_left <= BLOCK_W'(cell_pairs) << (log2_np - log2n_t'(2));
-        addr <= work_base;
-        row_addr <= work_base;
-        stride <= addr_t'(BLOCK_BYTES) << (log2_np - log2n_t'(2));
         cell_pair <= '0;
+        if (pass == PASS_S1) begin
+          // Auxiliary beats (q, k), bin k inner
+          blocks_left <= BLOCK_W'(1) << (log2_nr + log2_np - log2n_t'(2));
+          addr <= aux_base;
+          row_addr <= aux_base;
+          stride <= addr_t'(8) << log2_nr;
+          row_step <= addr_t'(BEAT_BYTES);
+          inner_last <= LOG2_N'(((LOG2_N + 1)'(1) << log2_np) - (LOG2_N + 1)'(1));
+        end else begin
+          blocks_left <= BLOCK_W'(cell_pairs) << (log2_np - log2n_t'(2));
+          addr <= work_base;
+          row_addr <= work_base;
+          stride <= addr_t'(BLOCK_BYTES) << (log2_np - log2n_t'(2));
+          row_step <= addr_t'(BLOCK_BYTES);
+          inner_last <= cell_pairs - LOG2_N'(1);
+        end
       end else begin
         blocks_ready <= blocks_ready + BLOCK_W'(push && push_rec.last) - BLOCK_W'(aw_load);
         if (aw_load) begin
           blocks_left <= blocks_left - BLOCK_W'(1);
           if (pass_q == PASS_B) begin
             addr <= addr + addr_t'(BLOCK_BYTES);
-          end else if (cell_pair == cell_pairs - LOG2_N'(1)) begin
+          end else if (cell_pair == inner_last) begin
             cell_pair <= '0;
-            row_addr <= row_addr + addr_t'(BLOCK_BYTES);
-            addr <= row_addr + addr_t'(BLOCK_BYTES);
+            row_addr <= row_addr + row_step;
+            addr <= row_addr + row_step;
           end else begin
             cell_pair <= cell_pair + LOG2_N'(1);
             addr <= addr + stride;
@@ -230,7 +254,7 @@ module lip_ct_wr
     end
   end
 
-  assign wr.aw_len = axi_len_t'(1);
+  assign wr.aw_len = single_beat ? axi_len_t'(0) : axi_len_t'(1);
 
   // W beats, sent only for AWs already accepted
   assign discard = stopping && !wr.aw_valid && (w_owed == '0);
@@ -245,7 +269,8 @@ module lip_ct_wr
       w_owed <= '0;
       writes_in_flight <= '0;
     end else begin
-      w_owed <= w_owed + (aw_fire ? 4'd2 : 4'd0) - 4'(wr.w_valid && wr.w_ready);
+      w_owed <= w_owed + (aw_fire ? (single_beat ? 4'd1 : 4'd2) : 4'd0) -
+          4'(wr.w_valid && wr.w_ready);
       if (aw_fire != wr.b_valid) begin
         writes_in_flight <= aw_fire ? writes_in_flight + 9'd1 : writes_in_flight - 9'd1;
       end
