@@ -14,6 +14,10 @@ module lip_spmul
     output logic             busy,
            lip_stream_if.snk in,
            lip_stream_if.src out,
+           lip_stream_if.snk in2,
+           lip_stream_if.src out2,
+           lip_stream_if.snk in3,
+           lip_stream_if.src out3,
            lip_phasor_if.snk phasor
 );
 
@@ -242,5 +246,19 @@ module lip_spmul
   assign out.eop = fifo_out.ctl.eop;
   assign out.tag = fifo_out.ctl.tag;
   assign pop = out.valid && out.ready;
+
+  // Second and third multiplier lanes, idle until the CS multiplies are built
+  assign in2.ready = 1'b0;
+  assign out2.valid = 1'b0;
+  assign out2.data = '0;
+  assign out2.last = 1'b0;
+  assign out2.eop = 1'b0;
+  assign out2.tag = '0;
+  assign in3.ready = 1'b0;
+  assign out3.valid = 1'b0;
+  assign out3.data = '0;
+  assign out3.last = 1'b0;
+  assign out3.eop = 1'b0;
+  assign out3.tag = '0;
 
 endmodule

@@ -25,7 +25,24 @@ module tb_spmul;
   lip_pass_if pass_bus ();
   lip_stream_if #(.LANES(2)) in_bus ();
   lip_stream_if #(.LANES(2)) out_bus ();
+  lip_stream_if #(.LANES(1)) in2_bus ();
+  lip_stream_if #(.LANES(1)) out2_bus ();
+  lip_stream_if #(.LANES(1)) in3_bus ();
+  lip_stream_if #(.LANES(1)) out3_bus ();
   lip_phasor_if phasor_bus ();
+
+  assign in2_bus.valid = 1'b0;
+  assign in2_bus.data = '0;
+  assign in2_bus.last = 1'b0;
+  assign in2_bus.eop = 1'b0;
+  assign in2_bus.tag = '0;
+  assign out2_bus.ready = 1'b1;
+  assign in3_bus.valid = 1'b0;
+  assign in3_bus.data = '0;
+  assign in3_bus.last = 1'b0;
+  assign in3_bus.eop = 1'b0;
+  assign in3_bus.tag = '0;
+  assign out3_bus.ready = 1'b1;
 
   lip_spmul #(
       .LOG2_N(LOG2_N)
@@ -36,6 +53,10 @@ module tb_spmul;
       .busy  (busy),
       .in    (in_bus),
       .out   (out_bus),
+      .in2   (in2_bus),
+      .out2  (out2_bus),
+      .in3   (in3_bus),
+      .out3  (out3_bus),
       .phasor(phasor_bus)
   );
 
