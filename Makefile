@@ -23,9 +23,12 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module lip_top -f rtl/rd.f -GBUILD=0 syn/lint_waivers.vlt
 	slang --top lip_top -f rtl/rd.f -G BUILD=0 --quiet
+	$(VERILATOR) --lint-only -Wall --top-module lip_top -f rtl/cs.f -GBUILD=1 syn/lint_waivers.vlt
+	slang --top lip_top -f rtl/cs.f -G BUILD=1 --quiet
 
 elab:
 	bash syn/elab.sh rd
+	bash syn/elab.sh cs
 
 # Tests listed in the README's known issues run but do not fail the suite
 KNOWN_FAILING :=

@@ -1,5 +1,6 @@
 // Lippe-IFP top level. Units talk through interfaces; the ports are flat and
-// every ready and valid output is held low while rst_n is low.
+// every ready and valid output is held low while rst_n is low. BUILD selects
+// the RD build, with lip_rcmc, or the CS build, with the chirp-scaling passes.
 module lip_top
   import lip_pkg::*;
 #(
@@ -107,6 +108,10 @@ module lip_top
   lip_stream_if #(.LANES(1)) fft1_out ();
   lip_stream_if #(.LANES(2)) spmul_in ();
   lip_stream_if #(.LANES(2)) spmul_out ();
+  lip_stream_if #(.LANES(1)) spmul_in2 ();
+  lip_stream_if #(.LANES(1)) spmul_out2 ();
+  lip_stream_if #(.LANES(1)) spmul_in3 ();
+  lip_stream_if #(.LANES(1)) spmul_out3 ();
   lip_stream_if #(.LANES(1)) phgen_table ();
   lip_stream_if #(.LANES(1)) phgen_chirp ();
   lip_stream_if #(.LANES(2)) out_in ();
@@ -157,14 +162,19 @@ module lip_top
 
   assign irq = irq_int;
 
-  // Only the RD build exists so far, so a CS elaboration stops here
-  if (BUILD != BUILD_RD) begin : g_build_check
-    $error("lip_top: BUILD %0d is not available, only the RD build (0) is", BUILD);
+  if (BUILD != BUILD_RD && BUILD != BUILD_CS) begin : g_build_check
+    $error("lip_top: BUILD %0d is neither RD (0) nor CS (1)", BUILD);
   end
 
-  // Units not present in this build report idle
-  assign pass_bus.busy[UNIT_RCMC] = 1'b0;
-  assign evt.shift_sat = 1'b0;
+  // Units of one build only. The RD build has migration correction, which is
+  // not in the pass C chain yet, and the CS build has none.
+  if (BUILD == BUILD_RD) begin : g_rd
+    assign pass_bus.busy[UNIT_RCMC] = 1'b0;
+    assign evt.shift_sat = 1'b0;
+  end else begin : g_cs
+    assign pass_bus.busy[UNIT_RCMC] = 1'b0;
+    assign evt.shift_sat = 1'b0;
+  end
 
   lip_csr #(
       .BUILD(BUILD),
@@ -257,6 +267,7 @@ module lip_top
   );
 
   lip_ct #(
+      .BUILD (BUILD),
       .LOG2_N(LOG2_N)
   ) u_ct (
       .clk(clk),
@@ -271,7 +282,9 @@ module lip_top
       .evt(evt)
   );
 
-  lip_route u_route (
+  lip_route #(
+      .BUILD(BUILD)
+  ) u_route (
       .clk(clk),
       .rst_n(rst_n),
       .pass(pass_bus),
@@ -283,6 +296,10 @@ module lip_top
       .fft1_out(fft1_out),
       .spmul_in(spmul_in),
       .spmul_out(spmul_out),
+      .spmul_in2(spmul_in2),
+      .spmul_out2(spmul_out2),
+      .spmul_in3(spmul_in3),
+      .spmul_out3(spmul_out3),
       .phgen_table(phgen_table),
       .phgen_chirp(phgen_chirp),
       .out_in(out_in),
@@ -323,6 +340,10 @@ module lip_top
       .busy(pass_bus.busy[UNIT_SPMUL]),
       .in(spmul_in),
       .out(spmul_out),
+      .in2(spmul_in2),
+      .out2(spmul_out2),
+      .in3(spmul_in3),
+      .out3(spmul_out3),
       .phasor(phasor_bus)
   );
 

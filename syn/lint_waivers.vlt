@@ -26,3 +26,7 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/lip_job_if.sv" -match "*abort*"
 
 // The count bound is trivially true for depths that fill the counter width.
 lint_off -rule CMPCONST -file "*rtl/common/lip_fifo_chk.sv"
+
+// Only the S1 mode of lip_dce reads the second raw lane, so the RD build
+// leaves it unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/lip_raw_if.sv" -match "*data_odd*"

@@ -73,7 +73,7 @@ module lip_ct_wcb
   logic drain_done;
   logic read_low;
   logic read_high;
-  logic [1:0] read_line_low;
+  logic read_line_low;
   logic [RAM_RD_LAT-1:0] read_valid;
   logic [RAM_RD_LAT-1:0] read_phase;
   logic [RAM_RD_LAT-1:0] read_parity;
@@ -200,7 +200,7 @@ module lip_ct_wcb
   assign read_low = running && !stopping && !stop && !drain_phase && !drain_done &&
       drain_ready && block_space;
   assign read_high = drain_phase && !transposing;
-  assign read_line_low = transposing ? {1'b0, drain_pair[0]} : 2'd0;
+  assign read_line_low = transposing && drain_pair[0];
   assign block_take = read_low;
 
   always_ff @(posedge clk) begin
@@ -218,7 +218,7 @@ module lip_ct_wcb
     end else begin
       read_valid  <= {read_valid[RAM_RD_LAT-2:0], read_low || read_high};
       read_phase  <= {read_phase[RAM_RD_LAT-2:0], read_high || (read_low && transposing)};
-      read_parity <= {read_parity[RAM_RD_LAT-2:0], read_line_low[0]};
+      read_parity <= {read_parity[RAM_RD_LAT-2:0], read_line_low};
       if (read_low) drain_phase <= 1'b1;
       if (drain_phase) begin
         drain_phase <= 1'b0;
@@ -245,7 +245,7 @@ module lip_ct_wcb
 
   always_comb begin
     for (int i = 0; i < LINES; i++) begin
-      if (transposing) read_enable[i] = read_low && (i[0] == read_line_low[0]);
+      if (transposing) read_enable[i] = read_low && (i[0] == read_line_low);
       else read_enable[i] = (i < 2) ? read_low : read_high;
     end
   end

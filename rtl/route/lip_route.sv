@@ -1,11 +1,15 @@
 // Stream multiplexers between lip_ct, the FFTs, lip_spmul, lip_phgen and lip_out.
 // The pass type is registered here before it fans out to the muxes, which is
 // safe because no sample reaches the route within a cycle of a pass start.
-// Passes B and D fork the corner-turn stream into the two FFTs and join their
-// outputs again, both in lockstep.
+// Passes B, D, S1 and S3 fork the corner-turn stream into the two FFTs and
+// join their outputs again, both in lockstep. S2 threads one range line
+// through the three multiplier lanes of lip_spmul and both FFTs. The CS chains
+// exist only in the CS build.
 module lip_route
   import lip_pkg::*;
-(
+#(
+    parameter int BUILD = BUILD_RD
+) (
     input logic clk,
     input logic rst_n,
     lip_pass_if.unit pass,
@@ -17,6 +21,10 @@ module lip_route
     lip_stream_if.snk fft1_out,
     lip_stream_if.src spmul_in,
     lip_stream_if.snk spmul_out,
+    lip_stream_if.src spmul_in2,
+    lip_stream_if.snk spmul_out2,
+    lip_stream_if.src spmul_in3,
+    lip_stream_if.snk spmul_out3,
     lip_stream_if.src phgen_table,
     lip_stream_if.snk phgen_chirp,
     lip_stream_if.src out_in,
@@ -24,6 +32,9 @@ module lip_route
     output fft_cfg_t fft1_cfg
 );
 
+  localparam bit CS = BUILD == BUILD_CS;
+
+  pass_t pass_in;
   pass_t pass_q;
 
   // Fork state, one flag per FFT that already took the current beat
@@ -37,11 +48,16 @@ module lip_route
   logic join_valid;
   logic join_ready;
 
+  always_comb begin
+    pass_in = pass.ctl.pass;
+    if (!CS && pass_in inside {PASS_T, PASS_S1, PASS_S2, PASS_S3}) pass_in = PASS_NONE;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_q <= PASS_NONE;
     end else begin
-      pass_q <= pass.ctl.pass;
+      pass_q <= pass_in;
     end
   end
 
@@ -51,16 +67,20 @@ module lip_route
       fft0_cfg <= '0;
       fft1_cfg <= '0;
     end else begin
-      unique case (pass.ctl.pass)
+      unique case (pass_in)
         PASS_R, PASS_A: begin
           fft0_cfg <= '{log2_n: pass.ctl.prm.log2_nr, inverse: 1'b0};
           fft1_cfg <= '{log2_n: pass.ctl.prm.log2_nr, inverse: 1'b1};
         end
-        PASS_B: begin
+        PASS_B, PASS_S1: begin
           fft0_cfg <= '{log2_n: pass.ctl.prm.log2_np, inverse: 1'b0};
           fft1_cfg <= '{log2_n: pass.ctl.prm.log2_np, inverse: 1'b0};
         end
-        PASS_D: begin
+        PASS_S2: begin
+          fft0_cfg <= '{log2_n: pass.ctl.prm.log2_nr, inverse: 1'b0};
+          fft1_cfg <= '{log2_n: pass.ctl.prm.log2_nr, inverse: 1'b1};
+        end
+        PASS_D, PASS_S3: begin
           fft0_cfg <= '{log2_n: pass.ctl.prm.log2_np, inverse: 1'b1};
           fft1_cfg <= '{log2_n: pass.ctl.prm.log2_np, inverse: 1'b1};
         end
@@ -72,8 +92,8 @@ module lip_route
     end
   end
 
-  // Lockstep fork for passes B and D
-  assign fork_active = (pass_q == PASS_B) || (pass_q == PASS_D);
+  // Lockstep fork for passes B, D, S1 and S3
+  assign fork_active = pass_q inside {PASS_B, PASS_D, PASS_S1, PASS_S3};
   assign fork_valid0 = ct_rd.valid && !fork_done[0];
   assign fork_valid1 = ct_rd.valid && !fork_done[1];
   assign fork_ready  = (fft0_in.ready || fork_done[0]) && (fft1_in.ready || fork_done[1]);
@@ -94,7 +114,7 @@ module lip_route
   // Lockstep join of the two FFT outputs. join_ready stays outside the mux
   // block below because that block reads it ahead of the pass branches.
   assign join_valid = fft0_out.valid && fft1_out.valid;
-  assign join_ready = (pass_q == PASS_B) ? ct_wr.ready : out_in.ready;
+  assign join_ready = (pass_q inside {PASS_B, PASS_S1}) ? ct_wr.ready : out_in.ready;
 
   always_comb begin
     // Idle defaults
@@ -122,6 +142,18 @@ module lip_route
     spmul_in.eop = 1'b0;
     spmul_in.tag = '0;
     spmul_out.ready = 1'b0;
+    spmul_in2.valid = 1'b0;
+    spmul_in2.data = '0;
+    spmul_in2.last = 1'b0;
+    spmul_in2.eop = 1'b0;
+    spmul_in2.tag = '0;
+    spmul_out2.ready = 1'b0;
+    spmul_in3.valid = 1'b0;
+    spmul_in3.data = '0;
+    spmul_in3.last = 1'b0;
+    spmul_in3.eop = 1'b0;
+    spmul_in3.tag = '0;
+    spmul_out3.ready = 1'b0;
     phgen_table.valid = 1'b0;
     phgen_table.data = '0;
     phgen_table.last = 1'b0;
@@ -190,8 +222,8 @@ module lip_route
         fft1_out.ready = ct_wr.ready;
       end
 
-      // Window load into the store
-      PASS_W: begin
+      // Window load into the store, one table in W and two in T
+      PASS_W, PASS_T: begin
         spmul_in.valid = ct_rd.valid;
         spmul_in.data = ct_rd.data;
         spmul_in.last = ct_rd.last;
@@ -200,8 +232,8 @@ module lip_route
         ct_rd.ready = spmul_in.ready;
       end
 
-      // Azimuth FFT, one line per FFT, back in place
-      PASS_B, PASS_D: begin
+      // Azimuth FFT, one line per FFT, back to ct or out
+      PASS_B, PASS_D, PASS_S1, PASS_S3: begin
         fft0_in.valid = fork_valid0;
         fft0_in.data[0] = ct_rd.data[0];
         fft0_in.last = ct_rd.last;
@@ -216,7 +248,7 @@ module lip_route
 
         fft0_out.ready = join_ready && fft1_out.valid;
         fft1_out.ready = join_ready && fft0_out.valid;
-        if (pass_q == PASS_B) begin
+        if (pass_q inside {PASS_B, PASS_S1}) begin
           ct_wr.valid = join_valid;
           ct_wr.data  = {fft1_out.data[0], fft0_out.data[0]};
           ct_wr.last  = fft0_out.last;
@@ -246,6 +278,51 @@ module lip_route
         ct_wr.eop = spmul_out.eop;
         ct_wr.tag = spmul_out.tag;
         spmul_out.ready = ct_wr.ready;
+      end
+
+      // Chirp scaling: x Phi1, range FFT, x Phi2, range IFFT, x Phi3
+      PASS_S2: begin
+        spmul_in.valid = ct_rd.valid;
+        spmul_in.data[0] = ct_rd.data[0];
+        spmul_in.last = ct_rd.last;
+        spmul_in.eop = ct_rd.eop;
+        spmul_in.tag = ct_rd.tag;
+        ct_rd.ready = spmul_in.ready;
+
+        fft0_in.valid = spmul_out.valid;
+        fft0_in.data[0] = spmul_out.data[0];
+        fft0_in.last = spmul_out.last;
+        fft0_in.eop = spmul_out.eop;
+        fft0_in.tag = spmul_out.tag;
+        spmul_out.ready = fft0_in.ready;
+
+        spmul_in2.valid = fft0_out.valid;
+        spmul_in2.data[0] = fft0_out.data[0];
+        spmul_in2.last = fft0_out.last;
+        spmul_in2.eop = fft0_out.eop;
+        spmul_in2.tag = fft0_out.tag;
+        fft0_out.ready = spmul_in2.ready;
+
+        fft1_in.valid = spmul_out2.valid;
+        fft1_in.data[0] = spmul_out2.data[0];
+        fft1_in.last = spmul_out2.last;
+        fft1_in.eop = spmul_out2.eop;
+        fft1_in.tag = spmul_out2.tag;
+        spmul_out2.ready = fft1_in.ready;
+
+        spmul_in3.valid = fft1_out.valid;
+        spmul_in3.data[0] = fft1_out.data[0];
+        spmul_in3.last = fft1_out.last;
+        spmul_in3.eop = fft1_out.eop;
+        spmul_in3.tag = fft1_out.tag;
+        fft1_out.ready = spmul_in3.ready;
+
+        ct_wr.valid = spmul_out3.valid;
+        ct_wr.data[0] = spmul_out3.data[0];
+        ct_wr.last = spmul_out3.last;
+        ct_wr.eop = spmul_out3.eop;
+        ct_wr.tag = spmul_out3.tag;
+        spmul_out3.ready = ct_wr.ready;
       end
 
       default: begin
