@@ -2,7 +2,8 @@ Corner turn
 ===========
 
 ``lip_ct`` is the only unit that reads memory for processing, and it writes
-the results of passes A, B and C. It has three parts that run independently
+the results of passes A, B and C, and in the CS build of S1 and S2. It has
+three parts that run independently
 once a pass has started: a reader that issues bursts and collects the data in
 a return buffer, an emitter that turns the returned beats into the read
 stream, and a writer that packs the returning stream into work buffer blocks.
@@ -334,6 +335,36 @@ for sizes up to 2^16 blocks.
    * - B stop at 128 reads, B, C and A stop mid-pass
      - no request after stop, owed W beats sent, all R and B collected, then
        a clean pass B
+   * - S1 absent in the RD build
+     - a CS pass start issues nothing and drops ``busy``
+
+The CS build (``BUILD = 1``) runs its own list in the same testbench, which
+``make test-ct`` builds a second time.
+
+.. list-table:: Unit test cases of the CS build
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - T windows
+     - both tables, tags 0 and 1, 2-beat reads
+   * - S1 ring wrap, bad slots; S1 P0 5,942; S1 count wrap, full ring
+     - CS ring walk with wrap inside the column, a line starting and ending
+       mid-block, a ring of exactly N_p slots, status check, both raw lanes,
+       one-beat reads, the auxiliary image written in one-beat bursts
+   * - S2 random, S3 random, S1 and S2 random geometry
+     - linear auxiliary read, valid cells into CT blocks, pass D behaviour
+       of S3, random sizes, chirp lengths, P0 and ring lengths
+   * - S1 slow W channel
+     - the transposing buffer stalls its input and loses nothing
+   * - S1, S2, S3 throughput
+     - rate at 250 cycles of latency, fails below 0.95 of the target, and
+       128 reads in flight
+   * - S1 and S3 stop at 128 reads, S1 and S2 stop mid-pass, S1 and S2 read
+       error, S1 and S2 reset in mid-pass
+     - stop at the cycle an error response is seen, reset of the unit and
+       the memory model with reads and writes in flight, quiet ports in and
+       right after reset, then a clean pass
 
 .. list-table:: Measured rates (N_r = N_p = 256, N_c = 32)
    :header-rows: 1

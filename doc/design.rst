@@ -25,7 +25,7 @@ Units
    * - ``lip_axi``
      - the memory port: write arbitration, ID map, error attribution, QUIESCE
    * - ``lip_ct``
-     - every processing read, and the writes of passes A, B and C
+     - every processing read, and the writes of passes A, B, C, S1 and S2
    * - ``lip_route``
      - stream multiplexers for the active pass
    * - ``lip_fft`` (two)

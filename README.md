@@ -65,9 +65,9 @@ make lint && make -j4 test JOBS=2 && make elab && make mutants
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the RD build, waivers in `syn/lint_waivers.vlt` with reasons |
+| `make lint` | Verilator `-Wall` and slang on the RD and CS builds, waivers in `syn/lint_waivers.vlt` with reasons |
 | `make test` | every unit test (`test-<unit>`), the model checks (`test-model`) and the top-level tests (`test-top-<name>`) |
-| `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net, in both builds |
 | `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
 | `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
 | `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
@@ -128,8 +128,14 @@ is waived as equivalent after reset, with the reason in
 
 ## Known issues
 
-- The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
-  with an error. The design-review cases DR8, DR9 and R2 belong to it.
+- The CS build elaborates, lints and has its corner-turn modes (T, S1, S2,
+  S3), its stream routing and its pass program, each tested as a unit
+  (`test-ct`, `test-route`, `test-seq` in their CS configuration). The
+  chirp-scaling multiplies of `lip_spmul` and `lip_phgen`, the CS ingest
+  layout and the S1 mode of `lip_dce` are not built yet: the second and
+  third multiplier lanes of `lip_spmul` are tied off, so a CS job stalls in
+  pass T, and no top-level CS job has run. The design-review cases DR8, DR9
+  and R2 belong to the CS build.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
