@@ -182,8 +182,8 @@ are described below.
 S1 reads the CS ring, whose blocks hold 2 cells by 4 slots (32 bytes, one
 beat). After the status beats, which are read and checked exactly as in pass
 A, the reader walks the cell pairs cp = 0 to N_r/2 - 1. For each it reads
-N_p/4 blocks starting at block u0 = (P0 mod S)/4, plus one more when P0 is not
-a multiple of 4, and wraps from block S/4 - 1 to block 0 of the same cell
+N_p/4 blocks starting at block g0 = (P0 mod L)/4, plus one more when P0 is not
+a multiple of 4, and wraps from block L/4 - 1 to block 0 of the same cell
 pair. Each read is one beat, so up to 256 reads are in flight. The emitter
 skips the first P0 mod 4 pulses of the first beat of a line and stops after
 the last pulse of the line, which is in the middle of the last beat when P0
