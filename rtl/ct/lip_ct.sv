@@ -63,8 +63,8 @@ module lip_ct
   // Pass type as the parts see it
   always_comb begin
     pass_in = pass.ctl.pass;
+    if (!CS && pass_in inside {PASS_T, PASS_S1, PASS_S2, PASS_S3}) pass_in = PASS_NONE;
     if (pass_in == PASS_S3) pass_in = PASS_D;
-    if (!CS && pass_in inside {PASS_T, PASS_S1, PASS_S2}) pass_in = PASS_NONE;
   end
 
   // Pass parameters

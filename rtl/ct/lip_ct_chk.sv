@@ -174,7 +174,7 @@ module lip_ct_chk
         BLOCK_W'((aw_addr - work_base) >> 6);
     assign block_pass = pass_q inside {PASS_B, PASS_C, PASS_D, PASS_S3};
     assign writes_pass = pass_q inside {PASS_A, PASS_B, PASS_C, PASS_S1, PASS_S2};
-    assign blocks = (pass_q == PASS_S1) ? (BLOCK_W + 1)'(1) << (log2_nr + log2_np - log2n_t'(2)) :
+    assign blocks = (pass_q == PASS_S1) ? (BLOCK_W + 1)'(1) << (5'(log2_nr) + 5'(log2_np) - 5'd2) :
         (BLOCK_W + 1)'(cell_pairs) << (log2_np - log2n_t'(2));
 
     always_ff @(posedge clk) begin
@@ -249,7 +249,7 @@ bind lip_ct lip_ct_chk #(
     .rst_n          (rst_n),
     .start          (pass.ctl.start),
     .stop           (pass.ctl.stop),
-    .pass           (pass.ctl.pass),
+    .pass           (pass_in),
     .busy           (busy),
     .work_base      (work_base),
     .aux_base       (aux_base),

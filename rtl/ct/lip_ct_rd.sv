@@ -178,7 +178,7 @@ module lip_ct_rd
             PASS_S2: begin
               addr <= aux_base;
               max_burst <= LEN_W'(BLOCK_BURST);
-              left <= LEFT_W'(1) << (log2_nr + log2_np - log2n_t'(2));
+              left <= LEFT_W'(1) << (5'(log2_nr) + 5'(log2_np) - 5'd2);
             end
             PASS_A, PASS_S1: begin
               slot_mask <= 20'((21'd1 << log2_slots) - 21'd1);

@@ -220,7 +220,7 @@ module lip_ct_wr
         cell_pair <= '0;
         if (pass == PASS_S1) begin
           // Auxiliary beats (q, k), bin k inner
-          blocks_left <= BLOCK_W'(1) << (log2_nr + log2_np - log2n_t'(2));
+          blocks_left <= BLOCK_W'(1) << (5'(log2_nr) + 5'(log2_np) - 5'd2);
           addr <= aux_base;
           row_addr <= aux_base;
           stride <= addr_t'(8) << log2_nr;

@@ -2,6 +2,7 @@
 module lip_ct_syn
   import lip_pkg::*;
 #(
+    parameter int BUILD  = BUILD_RD,
     parameter int LOG2_N = 10
 ) (
     input  logic             clk,
@@ -41,6 +42,7 @@ module lip_ct_syn
     input  tag_t             in_tag,
     output logic             raw_valid,
     output logic      [31:0] raw_data,
+    output logic      [31:0] raw_data_odd,
     output logic             raw_last,
     output logic             raw_eop,
     output logic             slot_bad
@@ -93,11 +95,13 @@ module lip_ct_syn
 
   assign raw_valid = raw_if.valid;
   assign raw_data = raw_if.data;
+  assign raw_data_odd = raw_if.data_odd;
   assign raw_last = raw_if.last;
   assign raw_eop = raw_if.eop;
   assign slot_bad = evt_if.slot_bad;
 
   lip_ct #(
+      .BUILD (BUILD),
       .LOG2_N(LOG2_N)
   ) u_ct (
       .clk   (clk),

@@ -11,7 +11,7 @@ CTRCMC_SYN_LIBS := $(addprefix $(CTRCMC_SYN_DIR)/lib/,$(notdir $(CTRCMC_SYN_GZ:.
 CTRCMC_SYN_ENV = ROOT=$(ROOT) SYN_LOG2_N=$(CTRCMC_SYN_LOG2_N) SYN_LIBS="$(CTRCMC_SYN_LIBS)" \
 	SYN_MACRO_LIBS="$(CTRCMC_SYN_LIB_DIR)/fakeram7_*.lib $(CTRCMC_SYN_LIB_DIR)/fakeregfile_*.lib"
 
-.PHONY: synth-ctrcmc
+.PHONY: synth-ctrcmc synth-ct-cs
 
 $(CTRCMC_SYN_DIR)/lib/%.lib: $(CTRCMC_SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
@@ -29,3 +29,14 @@ synth-ctrcmc: $(CTRCMC_SYN_LIBS)
 			"$$(grep -m1 ' cells$$' $$dir/stat.txt | awk '{print $$1, "cells"}')"; \
 	done
 	@! grep -h 'worst slack max -' $(foreach unit,$(CTRCMC_SYN_UNITS),$(CTRCMC_SYN_DIR)/log2n$(CTRCMC_SYN_LOG2_N)/$(unit)/timing.txt)
+
+# lip_ct of the CS build, with the transposing buffer and the S1 conversion
+synth-ct-cs: $(CTRCMC_SYN_LIBS)
+	@dir=$(CTRCMC_SYN_DIR)/log2n$(CTRCMC_SYN_LOG2_N)/ct-cs; mkdir -p $$dir; \
+	$(CTRCMC_SYN_ENV) SYN_BUILD=1 SYN_DIR=$$dir SYN_TOP=lip_ct_syn SYN_FLIST=rtl/ct/files.f \
+		yosys -q -l $$dir/yosys.log -c syn/ctrcmc/synth.tcl || exit 1; \
+	$(CTRCMC_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_ct_syn \
+		sta -no_init -exit syn/ctrcmc/sta.tcl > $$dir/timing.txt || exit 1; \
+	echo "lip_ct, CS build: $$(grep -m1 'worst slack' $$dir/timing.txt)," \
+		"$$(grep -m1 ' cells$$' $$dir/stat.txt | awk '{print $$1, "cells"}')"; \
+	! grep -h 'worst slack max -' $$dir/timing.txt

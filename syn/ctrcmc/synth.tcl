@@ -25,7 +25,12 @@ foreach list [list rtl/common/files.f $::env(SYN_FLIST)] {
 }
 lappend sources $root/syn/ctrcmc/${top}.sv
 
-read_slang -D LIP_ASAP7 -D SYNTHESIS --top $top -G LOG2_N=$log2_n {*}$sources
+# Only lip_ct has a build parameter
+set build_args {}
+if {[info exists ::env(SYN_BUILD)]} {
+  lappend build_args -G BUILD=$::env(SYN_BUILD)
+}
+read_slang -D LIP_ASAP7 -D SYNTHESIS --top $top -G LOG2_N=$log2_n {*}$build_args {*}$sources
 
 synth -top $top -flatten
 yosys rename -wire

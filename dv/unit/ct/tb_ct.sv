@@ -1,5 +1,7 @@
 // lip_ct unit testbench
-module tb_ct;
+module tb_ct #(
+    parameter int BUILD = BUILD_RD
+);
   import lip_pkg::*;
 
   localparam int LOG2_N = 9;
@@ -10,7 +12,7 @@ module tb_ct;
     logic last;
     logic eop;
     tag_t tag;
-    logic [31:0] raw;
+    logic [63:0] raw;
   } elem_t;
 
   typedef struct {
@@ -52,6 +54,7 @@ module tb_ct;
   lip_evt_if evt ();
 
   lip_ct #(
+      .BUILD (BUILD),
       .LOG2_N(LOG2_N)
   ) dut (
       .clk   (clk),
@@ -79,6 +82,8 @@ module tb_ct;
   int dp_stall;
   int dp_gap;
   int dp_lat_max;
+  longint error_addr;
+  logic error_seen;
 
   // Results of the test in progress
   int passed = 0;
@@ -129,8 +134,8 @@ module tb_ct;
   // Read side expectations
   longint rd_order[$];
   int rd_index;
-  bit status_expect[longint];
-  bit status_seen[longint];
+  int status_expect[longint];
+  int status_seen[longint];
   bit block_read[longint];
   int reads_outstanding;
   int reads_outstanding_max;
@@ -151,7 +156,7 @@ module tb_ct;
 
   // Stream expectations
   elem_t stream_expect[$];
-  logic [31:0] raw_expect[$];
+  logic [63:0] raw_expect[$];
   int stream_count;
   int slot_bad_count;
   int slot_bad_expect;
@@ -170,6 +175,8 @@ module tb_ct;
       rd.r_last <= 1'b0;
       rd.r_resp <= RESP_OKAY;
       ar_was_valid <= 1'b0;
+      rd_queue.delete();
+      reads_outstanding = 0;
     end else begin
       ar_was_valid <= rd.ar_valid && !rd.ar_ready;
       if (rd.ar_valid && rd.ar_ready) begin
@@ -180,17 +187,21 @@ module tb_ct;
         req.beats = int'(rd.ar_len) + 1;
         req.sent = 0;
         req.ready_at = cycle + lat_min + $urandom_range(lat_max - lat_min);
-        req.ct_block = (pass_now inside {PASS_B, PASS_C, PASS_D});
+        req.ct_block = (pass_now inside {PASS_B, PASS_C, PASS_D, PASS_S3});
         if (stop_seen && !ar_was_valid && cycle > stop_cycle + 1) late_issues++;
         if ((a & 'hFFF) + req.beats * 32 > 4096) fail("read crosses 4 KB");
         if (a % 32 != 0) fail("read not beat aligned");
         if (req.ct_block && (req.beats != 2 || a % 64 != 0)) fail("CT read is not one block");
+        if (pass_now == PASS_S1 && req.beats != 1 && !status_expect.exists(a)) begin
+          fail("S1 ring read is not one beat");
+        end
+        if (pass_now inside {PASS_T, PASS_S2} && req.beats > 2) fail("read longer than 2 beats");
         for (int i = 0; i < req.beats; i++) begin
           longint beat;
           beat = a + 32 * i;
           if (status_expect.exists(beat)) begin
-            if (status_seen.exists(beat)) fail("status beat read twice");
-            status_seen[beat] = 1;
+            status_seen[beat] = status_seen.exists(beat) ? status_seen[beat] + 1 : 1;
+            if (status_seen[beat] > status_expect[beat]) fail("status beat read too often");
           end else if (rd_index >= rd_order.size()) begin
             fail($sformatf("read beyond the pass at %h", beat));
           end else if (rd_order[rd_index] != beat) begin
@@ -213,6 +224,8 @@ module tb_ct;
           ) >= r_gap) begin
         rd.r_valid <= 1'b1;
         rd.r_data  <= mem_read(rd_queue[0].addr + 32 * rd_queue[0].sent);
+        rd.r_resp  <= (rd_queue[0].addr == error_addr) ? RESP_SLVERR : RESP_OKAY;
+        if (rd_queue[0].addr == error_addr) error_seen <= 1'b1;
         rd_queue[0].sent++;
         rd_beats++;
         if (rd_queue[0].sent == rd_queue[0].beats) begin
@@ -237,6 +250,8 @@ module tb_ct;
       wr.b_valid <= 1'b0;
       wr.b_resp <= RESP_OKAY;
       aw_was_valid <= 1'b0;
+      wr_queue.delete();
+      b_queue.delete();
     end else begin
       aw_was_valid <= wr.aw_valid && !wr.aw_ready;
       if (wr.aw_valid && wr.aw_ready) begin
@@ -247,14 +262,18 @@ module tb_ct;
         req.beats = int'(wr.aw_len) + 1;
         req.got = 0;
         if (stop_seen && !aw_was_valid && cycle > stop_cycle + 1) late_issues++;
-        if (req.beats != 2 || a % 64 != 0) fail("write is not one block");
-        if (a < write_lo || a >= write_hi) fail($sformatf("write outside the work area at %h", a));
+        if (pass_now == PASS_S1) begin
+          if (req.beats != 1 || a % 32 != 0) fail("auxiliary write is not one beat");
+        end else if (req.beats != 2 || a % 64 != 0) begin
+          fail("write is not one block");
+        end
+        if (a < write_lo || a >= write_hi) fail($sformatf("write outside the target area at %h", a));
         if (in_place && !block_read[a>>6]) fail($sformatf("block %h written before its read", a));
-        if (block_writes.exists(a >> 6)) begin
+        if (block_writes.exists(a >> 5)) begin
           fail($sformatf("block %h written twice", a));
-          block_writes[a>>6]++;
+          block_writes[a>>5]++;
         end else begin
-          block_writes[a>>6] = 1;
+          block_writes[a>>5] = 1;
         end
         wr_queue.push_back(req);
         aw_count++;
@@ -306,7 +325,8 @@ module tb_ct;
       wr_in.valid  <= 1'b0;
       loop_queue.delete();
     end else begin
-      if (rd_out.valid && rd_out.ready && pass_now inside {PASS_A, PASS_B, PASS_C}) begin
+      if (rd_out.valid && rd_out.ready && pass_now inside {PASS_A, PASS_B, PASS_C, PASS_S1, PASS_S2})
+      begin
         loop_t item;
         item.lanes[0] = transform(rd_out.data[0]);
         item.lanes[1] = single_lane ? '0 : transform(rd_out.data[1]);
@@ -349,12 +369,12 @@ module tb_ct;
         end
         if (rd_out.last != e.last || rd_out.eop != e.eop) fail("stream last or eop wrong");
         if (rd_out.tag != e.tag) fail($sformatf("tag %h, expected %h", rd_out.tag, e.tag));
-        if (pass_now == PASS_A) raw_expect.push_back(e.raw);
+        if (pass_now inside {PASS_A, PASS_S1}) raw_expect.push_back(e.raw);
       end
     end
     if (rst_n && raw.valid) begin
       if (raw_expect.size() == 0) fail("raw tap without a sample");
-      else if (raw.data != raw_expect.pop_front()) fail("raw tap data wrong");
+      else if ({raw.data_odd, raw.data} != raw_expect.pop_front()) fail("raw tap data wrong");
     end
     if (rst_n && evt.slot_bad) slot_bad_count++;
     if (rst_n && wr_in.valid && !wr_in.ready) input_stalls++;
@@ -413,6 +433,24 @@ module tb_ct;
     return longint'(ring.status_base) + slot * 8;
   endfunction
 
+  // Status beats of the segment, the first and last one shared when the ring
+  // holds fewer than N_p + 4 slots. Neighbouring words outside the segment
+  // must not count.
+  task automatic expect_status_beats();
+    int offset = int'(prm.p0 % 4);
+    int beats = n_p() / 4 + (offset != 0 ? 1 : 0);
+    for (int i = 0; i < beats; i++) begin
+      longint beat = status_addr(4 * i - offset) & ~64'd31;
+      status_expect[beat] = status_expect.exists(beat) ? status_expect[beat] + 1 : 1;
+    end
+    for (int k = 1; k <= 4; k++) begin
+      if (n_p() + k <= (1 << ring.log2_slots)) begin
+        poke32(status_addr(-k), 32'hDEAD_0000);
+        poke32(status_addr(n_p() - 1 + k), 32'hDEAD_0000);
+      end
+    end
+  endtask
+
   task automatic clear_expect();
     rd_order.delete();
     rd_index = 0;
@@ -432,13 +470,15 @@ module tb_ct;
     w_count = 0;
     late_issues = 0;
     in_place = 0;
+    error_addr = -1;
+    error_seen = 1'b0;
     write_lo = 0;
     write_hi = 0;
     single_lane = 1;
   endtask
 
   function automatic void expect_elem(cplx_t lane0, cplx_t lane1, logic last, logic eop, tag_t tag,
-                                      logic [31:0] raw_word);
+                                      logic [63:0] raw_word);
     elem_t e;
     e.lanes[0] = lane0;
     e.lanes[1] = lane1;
@@ -485,7 +525,6 @@ module tb_ct;
       end
       poke32(status_addr(j), count_word);
       poke32(status_addr(j) + 4, flag_word);
-      status_expect[status_addr(j)&~64'd31] = 1;
       for (int r = 0; r < n_r(); r++) begin
         logic [31:0] raw_word = word32(slot_base + 4 * r);
         expect_elem(raw_to_cplx(raw_word), '0, r == n_r() - 1, j == n_p() - 1 && r == n_r() - 1,
@@ -495,11 +534,7 @@ module tb_ct;
         end
       end
     end
-    // Neighbouring words of the first and last status beats must not count
-    for (int k = 1; k <= 4; k++) begin
-      poke32(status_addr(-k), 32'hDEAD_0000);
-      poke32(status_addr(n_p() - 1 + k), 32'hDEAD_0000);
-    end
+    expect_status_beats();
     slot_bad_expect = bad_expect;
   endtask
 
@@ -547,15 +582,110 @@ module tb_ct;
     single_lane = 0;
   endtask
 
+  // Pass T, range window then azimuth window
+  task automatic setup_windows();
+    longint bases[2] = '{longint'(prm.rtable_base), longint'(prm.atable_base)};
+    int counts[2] = '{n_r(), n_p()};
+    for (int t = 0; t < 2; t++) begin
+      for (int b = 0; b < counts[t] / 8; b++) begin
+        mem_write(bases[t] + 32 * b, {rand64(), rand64(), rand64(), rand64()});
+        rd_order.push_back(bases[t] + 32 * b);
+      end
+      for (int i = 0; i < counts[t]; i++) begin
+        expect_elem('{im: FP_ZERO, re: word32(bases[t] + 4 * i)}, '0, i == counts[t] - 1,
+                    t == 1 && i == counts[t] - 1, tag_t'(t), '0);
+      end
+    end
+  endtask
+
+  // CS ring: 32-byte blocks of 2 cells by 4 slots, a column per cell pair
+  function automatic longint cs_sample_addr(int range_cell, int pulse);
+    longint slots = 64'd1 << ring.log2_slots;
+    longint slot = (longint'(prm.p0) + pulse) & (slots - 1);
+    return longint'(ring.ring_base) + ((range_cell / 2) * (slots / 4) + slot / 4) * 32 +
+        (2 * (slot % 4) + range_cell % 2) * 4;
+  endfunction
+
+  function automatic longint aux_addr(int range_cell, int bin);
+    return longint'(prm.aux_base) + (longint'(bin) * n_r() + range_cell) * 8;
+  endfunction
+
+  // Pass S1 ring, status words and the expected auxiliary image
+  task automatic setup_cs_ring(int bad_slots);
+    int bad_expect = 0;
+    int offset = int'(prm.p0 % 4);
+    int line_beats = n_p() / 4 + (offset != 0 ? 1 : 0);
+    for (int j = 0; j < n_p(); j++) begin
+      logic [31:0] count_word = prm.p0 + j;
+      logic [31:0] flag_word = '0;
+      if (bad_slots != 0 && $urandom_range(n_p() - 1) < bad_slots) begin
+        if ($urandom_range(1)) count_word ^= 32'h0100_0000;
+        else flag_word[$urandom_range(3)] = 1'b1;
+        bad_expect++;
+      end
+      poke32(status_addr(j), count_word);
+      poke32(status_addr(j) + 4, flag_word);
+    end
+    expect_status_beats();
+    slot_bad_expect = bad_expect;
+
+    for (int cp = 0; cp < n_r() / 2; cp++) begin
+      for (int b = 0; b < line_beats; b++) begin
+        longint beat = cs_sample_addr(2 * cp, 4 * b - offset) & ~64'd31;
+        if (!mem.exists(beat >> 5)) mem_write(beat, {rand64(), rand64(), rand64(), rand64()});
+        rd_order.push_back(beat);
+      end
+      for (int j = 0; j < n_p(); j++) begin
+        logic [31:0] even = word32(cs_sample_addr(2 * cp, j));
+        logic [31:0] odd = word32(cs_sample_addr(2 * cp + 1, j));
+        expect_elem(raw_to_cplx(even), raw_to_cplx(odd), j == n_p() - 1,
+                    cp == n_r() / 2 - 1 && j == n_p() - 1, tag_t'(cp), {odd, even});
+        mem_expect[aux_addr(2 * cp, j)] = transform(raw_to_cplx(even));
+        mem_expect[aux_addr(2 * cp + 1, j)] = transform(raw_to_cplx(odd));
+      end
+    end
+    single_lane = 0;
+  endtask
+
+  // Pass S2 reads the auxiliary buffer and writes the valid cells as pass A
+  task automatic setup_aux();
+    for (int b = 0; b < n_r() * n_p() / 4; b++) begin
+      mem_write(longint'(prm.aux_base) + 32 * b, {rand64(), rand64(), rand64(), rand64()});
+      rd_order.push_back(longint'(prm.aux_base) + 32 * b);
+    end
+    for (int k = 0; k < n_p(); k++) begin
+      for (int r = 0; r < n_r(); r++) begin
+        cplx_t v = word64(aux_addr(r, k));
+        expect_elem(v, '0, r == n_r() - 1, k == n_p() - 1 && r == n_r() - 1, tag_t'(k), '0);
+        if (r < 2 * cell_pairs()) mem_expect[sample_addr(r, k)] = transform(v);
+      end
+    end
+  endtask
+
+  task automatic setup_pass(pass_t p, int bad_slots);
+    case (p)
+      PASS_R, PASS_W: setup_table(p);
+      PASS_A: setup_ring(bad_slots);
+      PASS_T: setup_windows();
+      PASS_S1: setup_cs_ring(bad_slots);
+      PASS_S2: setup_aux();
+      default: setup_work(p);
+    endcase
+  endtask
+
   // Run one pass, optionally stopping it once enough reads are in flight
   task automatic run_pass(pass_t p, int stop_at_reads, output longint cycles,
                           input int stop_after = 0);
     longint start_cycle;
     pass_now  = p;
     stop_seen = 1'b0;
-    if (p inside {PASS_A, PASS_B, PASS_C}) begin
+    if (p inside {PASS_A, PASS_B, PASS_C, PASS_S2}) begin
       write_lo = longint'(prm.work_base);
       write_hi = longint'(prm.work_base) + longint'(cell_pairs()) * n_p() * 16;
+    end
+    if (p == PASS_S1) begin
+      write_lo = longint'(prm.aux_base);
+      write_hi = longint'(prm.aux_base) + longint'(n_r()) * n_p() * 8;
     end
     in_place = p inside {PASS_B, PASS_C};
     @(posedge clk);
@@ -569,8 +699,8 @@ module tb_ct;
     @(posedge clk);
     if (!busy) fail("busy not raised after start");
     while (busy && cycle - start_cycle < TIMEOUT) begin
-      if (stop_at_reads > 0 && !stop_seen && reads_outstanding >= stop_at_reads &&
-          cycle - start_cycle >= stop_after) begin
+      if (stop_at_reads > 0 && !stop_seen && (error_addr >= 0 ? error_seen :
+          reads_outstanding >= stop_at_reads && cycle - start_cycle >= stop_after)) begin
         pass.ctl.stop <= 1'b1;
         stop_seen   = 1'b1;
         stop_cycle  = cycle;
@@ -587,7 +717,7 @@ module tb_ct;
     if (stop_at_reads > 0 && !stop_seen) fail("stop point never reached");
     if (reads_outstanding != 0) fail("reads outstanding after busy fell");
     if (writes_pending() != 0) fail("writes outstanding after busy fell");
-    if (w_count != 2 * aw_count) fail("W beats owed after busy fell");
+    if (w_count != (p == PASS_S1 ? 1 : 2) * aw_count) fail("W beats owed after busy fell");
     repeat (4) @(posedge clk);
     pass_now = PASS_NONE;
   endtask
@@ -596,18 +726,22 @@ module tb_ct;
   task automatic check_complete(pass_t p);
     if (rd_index != rd_order.size())
       fail($sformatf("%0d of %0d beats read", rd_index, rd_order.size()));
-    if (status_seen.num() != status_expect.num()) fail("status beats missing");
+    foreach (status_expect[beat]) begin
+      if (!status_seen.exists(beat) || status_seen[beat] != status_expect[beat]) begin
+        fail($sformatf("status beat %h not read as often as expected", beat));
+      end
+    end
     if (stream_expect.size() != 0)
       fail($sformatf("%0d stream beats missing", stream_expect.size()));
     if (raw_expect.size() != 0) fail("raw tap beats missing");
-    if (p == PASS_A && slot_bad_count != slot_bad_expect) begin
+    if (p inside {PASS_A, PASS_S1} && slot_bad_count != slot_bad_expect) begin
       fail($sformatf("slot_bad %0d, expected %0d", slot_bad_count, slot_bad_expect));
     end
-    if (p == PASS_A && slot_bad_expect != 0) begin
+    if (p inside {PASS_A, PASS_S1} && slot_bad_expect != 0) begin
       $display("  %0d bad slots counted", slot_bad_count);
     end
-    if (p inside {PASS_A, PASS_B, PASS_C}) begin
-      int blocks = cell_pairs() * n_p() / 4;
+    if (p inside {PASS_A, PASS_B, PASS_C, PASS_S1, PASS_S2}) begin
+      int blocks = (p == PASS_S1) ? n_r() * n_p() / 4 : cell_pairs() * n_p() / 4;
       if (block_writes.num() != blocks)
         fail($sformatf("%0d of %0d blocks written", block_writes.num(), blocks));
       foreach (mem_expect[a]) begin
@@ -665,6 +799,7 @@ module tb_ct;
     prm.work_base = 40'h10_0000_0000;
     prm.rtable_base = 40'h00_4000_0fc0;
     prm.atable_base = 40'h00_5000_0080;
+    prm.aux_base = 40'h08_0000_0000;
     ring = '0;
     ring.log2_nr = log2n_t'(log2_nr);
     ring.log2_slots = 5'(log2_np + 1);
@@ -680,11 +815,7 @@ module tb_ct;
     begin_test(name);
     traffic(busy_memory, fixed_latency);
     mem.delete();
-    case (p)
-      PASS_R, PASS_W: setup_table(p);
-      PASS_A: setup_ring(busy_memory ? 6 : 0);
-      default: setup_work(p);
-    endcase
+    setup_pass(p, busy_memory ? 6 : 0);
     run_pass(p, 0, cycles);
     check_complete(p);
     samples = real'(stream_count) * (single_lane ? 1.0 : 2.0);
@@ -702,34 +833,87 @@ module tb_ct;
     errors = 0;
     if (rate < 0.95 * target)
       fail($sformatf("%0.3f samples per cycle, target %0.1f", rate, target));
-    if (p != PASS_A && reads_outstanding_max < 128) begin
+    if (!(p inside {PASS_A, PASS_T}) && reads_outstanding_max < 128) begin
       fail($sformatf("only %0d reads in flight", reads_outstanding_max));
     end
     end_test();
   endtask
 
-  // Stop with reads in flight, then a clean pass must follow
-  task automatic stop_test(string name, pass_t p, int stop_at_reads, int stop_after);
+  // A clean pass after a stop or a reset
+  task automatic next_pass_test(string name, pass_t p);
+    longint cycles;
+    begin_test(name);
+    traffic(1);
+    mem.delete();
+    setup_pass(p, 0);
+    run_pass(p, 0, cycles);
+    check_complete(p);
+    end_test();
+  endtask
+
+  // Stop with reads in flight, or at an error response on the read with
+  // index error_read, then a clean pass must follow
+  task automatic stop_test(string name, pass_t p, int stop_at_reads, int stop_after,
+                           int error_read = -1);
     longint cycles;
     begin_test(name);
     traffic(1, stop_after == 0);
     if (stop_after == 0) ar_stall = 0;
     mem.delete();
-    if (p == PASS_A) setup_ring(0);
-    else setup_work(p);
+    setup_pass(p, 0);
+    if (error_read >= 0) error_addr = rd_order[error_read];
     run_pass(p, stop_at_reads, cycles, stop_after);
     if (late_issues != 0) fail($sformatf("%0d requests issued after stop", late_issues));
     $display("  stopped with %0d reads and %0d writes in flight, idle %0d cycles after start",
              stop_reads, stop_writes, cycles);
     end_test();
+    next_pass_test({name, ", next pass"}, (BUILD == BUILD_CS) ? PASS_S2 : PASS_B);
+  endtask
 
-    begin_test({name, ", next pass"});
+  // Reset of the unit and the memory model together in mid-pass
+  task automatic reset_test(string name, pass_t p, int after);
+    begin_test(name);
     traffic(1);
     mem.delete();
-    setup_work(PASS_B);
-    run_pass(PASS_B, 0, cycles);
-    check_complete(PASS_B);
+    setup_pass(p, 0);
+    pass_now = p;
+    write_lo = 0;
+    write_hi = 64'h7FFF_FFFF_FFFF;
+    @(posedge clk);
+    pass.ctl.pass  <= p;
+    pass.ctl.prm   <= prm;
+    pass.ctl.ring  <= ring;
+    pass.ctl.start <= 1'b1;
+    @(posedge clk);
+    pass.ctl.start <= 1'b0;
+    repeat (after) @(posedge clk);
+    if (!busy) fail("pass ended before the reset");
+    if (reads_outstanding == 0 && writes_pending() == 0) fail("nothing in flight at the reset");
+    $display("  reset with %0d reads and %0d writes in flight", reads_outstanding,
+             writes_pending());
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (rd.ar_valid || wr.aw_valid || wr.w_valid || rd_out.valid || busy) begin
+      fail("request or busy in reset");
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (busy || rd.ar_valid || wr.aw_valid || wr.w_valid || rd_out.valid) begin
+      fail("activity in the first cycle after reset");
+    end
+    repeat (4) @(posedge clk);
+    pass_now = PASS_NONE;
     end_test();
+    next_pass_test({name, ", next pass"}, p);
+  endtask
+
+  // Random CS geometry on the fixed seed
+  task automatic random_cs_params();
+    int log2_nr = 8 + $urandom_range(1);
+    int log2_np = 8 + $urandom_range(1);
+    base_params(log2_nr, log2_np, 4 * (1 + $urandom_range((1 << log2_nr) / 8 - 1)));
+    prm.p0 = $urandom();
+    ring.log2_slots = 5'(log2_np + $urandom_range(2));
   endtask
 
   real rate;
@@ -745,6 +929,18 @@ module tb_ct;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    if (BUILD == BUILD_CS) begin
+      run_cs_tests();
+    end else begin
+      run_rd_tests();
+    end
+
+    $display("tb_ct: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ct failed");
+    $finish;
+  end
+
+  task automatic run_rd_tests();
     // Tables
     base_params(9, 8, 44);
     pass_test("R window", PASS_R, 1, 0, rate);
@@ -801,9 +997,90 @@ module tb_ct;
     stop_test("C stop, mid-pass", PASS_C, 20, 3000);
     stop_test("A stop, mid-pass", PASS_A, 1, 6000);
 
-    $display("tb_ct: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_ct failed");
-    $finish;
-  end
+    // The RD build has no CS pass
+    begin_test("S1 absent in the RD build");
+    base_params(8, 6, 32);
+    @(posedge clk);
+    pass.ctl.pass  <= PASS_S1;
+    pass.ctl.prm   <= prm;
+    pass.ctl.ring  <= ring;
+    pass.ctl.start <= 1'b1;
+    @(posedge clk);
+    pass.ctl.start <= 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      if (rd.ar_valid || wr.aw_valid || rd_out.valid) fail("S1 issued a request");
+    end
+    if (busy) fail("S1 still busy");
+    end_test();
+  endtask
+
+  task automatic run_cs_tests();
+    real rate;
+
+    // Window tables
+    base_params(9, 8, 44);
+    pass_test("T windows", PASS_T, 1, 0, rate);
+
+    // Raw pass from the CS ring, P0 mid-block
+    base_params(8, 6, 32);
+    pass_test("S1 ring wrap, bad slots", PASS_S1, 1, 0, rate);
+    if (slot_bad_expect == 0) begin
+      test_name = "S1 bad slots drawn";
+      errors = 0;
+      fail("no bad slot was drawn");
+      end_test();
+    end
+    base_params(8, 8, 32);
+    prm.p0 = 32'd5942;
+    ring.log2_slots = 5'd13;
+    pass_test("S1 P0 5,942", PASS_S1, 1, 0, rate);
+    prm.p0 = 32'hFFFF_FFF1;
+    ring.log2_slots = 5'd8;
+    pass_test("S1 count wrap, full ring", PASS_S1, 1, 0, rate);
+    base_params(9, 8, 100);
+    pass_test("S2 random", PASS_S2, 1, 0, rate);
+    pass_test("S3 random", PASS_S3, 1, 0, rate);
+    for (int i = 0; i < 3; i++) begin
+      random_cs_params();
+      pass_test($sformatf("S1 random geometry %0d", i), PASS_S1, 1, 0, rate);
+      pass_test($sformatf("S2 random geometry %0d", i), PASS_S2, 1, 0, rate);
+    end
+
+    // Transposing WCB with a slow W channel
+    base_params(8, 8, 16);
+    prm.p0 = 32'd2;
+    begin_test("S1 slow W channel");
+    traffic(1);
+    w_stall  = 85;
+    aw_stall = 60;
+    mem.delete();
+    setup_cs_ring(0);
+    begin
+      longint cycles;
+      run_pass(PASS_S1, 0, cycles);
+    end
+    check_complete(PASS_S1);
+    if (input_stalls == 0) fail("the WCB never stalled its input");
+    $display("  input stalled in %0d cycles", input_stalls);
+    end_test();
+
+    // Throughput at 250 cycles of latency
+    base_params(8, 8, 32);
+    rate_test("S1 throughput", PASS_S1, 2.0);
+    rate_test("S2 throughput", PASS_S2, 1.0);
+    rate_test("S3 throughput", PASS_S3, 2.0);
+
+    // Stops, read errors and resets in mid-pass
+    base_params(8, 6, 32);
+    stop_test("S1 stop, 128 reads", PASS_S1, 128, 0);
+    stop_test("S1 stop, mid-pass", PASS_S1, 20, 3000);
+    stop_test("S2 stop, mid-pass", PASS_S2, 20, 3000);
+    stop_test("S3 stop, 128 reads", PASS_S3, 128, 0);
+    stop_test("S1 read error", PASS_S1, 1, 0, 300);
+    stop_test("S2 read error", PASS_S2, 1, 0, 400);
+    reset_test("S1 reset in mid-pass", PASS_S1, 2500);
+    reset_test("S2 reset in mid-pass", PASS_S2, 2500);
+  endtask
 
 endmodule
