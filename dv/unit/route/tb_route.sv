@@ -1,5 +1,8 @@
-// lip_route in passes B and D with the two FFT inputs ready independently
-module tb_route;
+// lip_route with the two FFT inputs ready independently, in passes B and D
+// and, in the CS build, in the CS chains
+module tb_route #(
+    parameter int BUILD = BUILD_RD
+);
   import lip_pkg::*;
 
   localparam int BEATS = 4000;
@@ -20,13 +23,19 @@ module tb_route;
   lip_stream_if #(.LANES(1)) fft1_out ();
   lip_stream_if #(.LANES(2)) spmul_in ();
   lip_stream_if #(.LANES(2)) spmul_out ();
+  lip_stream_if #(.LANES(1)) spmul_in2 ();
+  lip_stream_if #(.LANES(1)) spmul_out2 ();
+  lip_stream_if #(.LANES(1)) spmul_in3 ();
+  lip_stream_if #(.LANES(1)) spmul_out3 ();
   lip_stream_if #(.LANES(1)) phgen_table ();
   lip_stream_if #(.LANES(1)) phgen_chirp ();
   lip_stream_if #(.LANES(2)) out_in ();
   fft_cfg_t fft0_cfg;
   fft_cfg_t fft1_cfg;
 
-  lip_route u_dut (
+  lip_route #(
+      .BUILD(BUILD)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .pass(pass_bus),
@@ -38,6 +47,10 @@ module tb_route;
       .fft1_out(fft1_out),
       .spmul_in(spmul_in),
       .spmul_out(spmul_out),
+      .spmul_in2(spmul_in2),
+      .spmul_out2(spmul_out2),
+      .spmul_in3(spmul_in3),
+      .spmul_out3(spmul_out3),
       .phgen_table(phgen_table),
       .phgen_chirp(phgen_chirp),
       .out_in(out_in),
@@ -58,18 +71,80 @@ module tb_route;
   int ready_pct0;
   int ready_pct1;
 
-  assign spmul_out.valid = 1'b0;
-  assign spmul_out.data = '0;
-  assign spmul_out.last = 1'b0;
-  assign spmul_out.eop = 1'b0;
-  assign spmul_out.tag = '0;
   assign phgen_chirp.valid = 1'b0;
   assign phgen_chirp.data = '0;
   assign phgen_chirp.last = 1'b0;
   assign phgen_chirp.eop = 1'b0;
   assign phgen_chirp.tag = '0;
-  assign spmul_in.ready = 1'b0;
   assign phgen_table.ready = 1'b0;
+
+  // Multiplier lane stand-ins, each flipping its own bit of the imaginary part
+  // so that the order of the chain shows in the result
+  cplx_t mul_took[3][$];
+  int mul_back[3];
+  int mul_drive;
+
+  function automatic cplx_t marked(cplx_t x, int lane);
+    return '{re: x.re, im: x.im ^ (32'd1 << (8 + lane))};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    spmul_in.ready  <= rst_n && mul_drive != 0 && $urandom_range(99) < 70;
+    spmul_in2.ready <= rst_n && mul_drive != 0 && $urandom_range(99) < 70;
+    spmul_in3.ready <= rst_n && mul_drive != 0 && $urandom_range(99) < 70;
+    if (rst_n && spmul_in.valid && spmul_in.ready) mul_took[0].push_back(spmul_in.data[0]);
+    if (rst_n && spmul_in2.valid && spmul_in2.ready) mul_took[1].push_back(spmul_in2.data[0]);
+    if (rst_n && spmul_in3.valid && spmul_in3.ready) mul_took[2].push_back(spmul_in3.data[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spmul_out.valid  <= 1'b0;
+      spmul_out2.valid <= 1'b0;
+      spmul_out3.valid <= 1'b0;
+      mul_back <= '{0, 0, 0};
+    end else begin
+      if (spmul_out.valid && spmul_out.ready) spmul_out.valid <= 1'b0;
+      if (spmul_out2.valid && spmul_out2.ready) spmul_out2.valid <= 1'b0;
+      if (spmul_out3.valid && spmul_out3.ready) spmul_out3.valid <= 1'b0;
+      if ((!spmul_out.valid || spmul_out.ready) && mul_took[0].size() > mul_back[0] &&
+          $urandom_range(99) < 70) begin
+        spmul_out.valid <= 1'b1;
+        spmul_out.data  <= {cplx_t'(0), marked(mul_took[0][mul_back[0]], 0)};
+        mul_back[0] <= mul_back[0] + 1;
+      end
+      if ((!spmul_out2.valid || spmul_out2.ready) && mul_took[1].size() > mul_back[1] &&
+          $urandom_range(99) < 70) begin
+        spmul_out2.valid <= 1'b1;
+        spmul_out2.data[0] <= marked(mul_took[1][mul_back[1]], 1);
+        mul_back[1] <= mul_back[1] + 1;
+      end
+      if ((!spmul_out3.valid || spmul_out3.ready) && mul_took[2].size() > mul_back[2] &&
+          $urandom_range(99) < 70) begin
+        spmul_out3.valid <= 1'b1;
+        spmul_out3.data[0] <= marked(mul_took[2][mul_back[2]], 2);
+        mul_back[2] <= mul_back[2] + 1;
+      end
+    end
+  end
+
+  assign spmul_out.last  = 1'b0;
+  assign spmul_out.eop   = 1'b0;
+  assign spmul_out.tag   = '0;
+  assign spmul_out2.last = 1'b0;
+  assign spmul_out2.eop  = 1'b0;
+  assign spmul_out2.tag  = '0;
+  assign spmul_out3.last = 1'b0;
+  assign spmul_out3.eop  = 1'b0;
+  assign spmul_out3.tag  = '0;
+
+  // The RD build never drives the second and third multiplier lanes
+  always_ff @(posedge clk) begin
+    if (rst_n && BUILD == BUILD_RD && (spmul_in2.valid || spmul_in3.valid)) begin
+      errors <= errors + 1;
+      $display("FAIL RD build drives a CS multiplier lane");
+    end
+  end
 
   function automatic cplx_t sample(int index, int lane);
     return '{re: 32'(index), im: 32'(lane)};
@@ -141,6 +216,18 @@ module tb_route;
   assign ct_wr.ready = sink_ready;
   assign out_in.ready = sink_ready;
 
+  int ct_wr_beats;
+  int out_beats;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ct_wr_beats <= 0;
+      out_beats <= 0;
+    end else begin
+      if (ct_wr.valid && ct_wr.ready) ct_wr_beats <= ct_wr_beats + 1;
+      if (out_in.valid && out_in.ready) out_beats <= out_beats + 1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && ct_wr.valid && ct_wr.ready) begin
       pairs0.push_back(ct_wr.data[0]);
@@ -161,6 +248,8 @@ module tb_route;
   endtask
 
   task automatic run_pass(pass_t pass_type, int pct0, int pct1);
+    mul_drive = 0;
+    foreach (mul_took[i]) mul_took[i].delete();
     sent0.delete();
     sent1.delete();
     took0.delete();
@@ -194,16 +283,106 @@ module tb_route;
     check(took1 == sent1, $sformatf("%s: FFT1 input differs from lane 1", pass_type.name()));
     check(pairs0 == sent0 && pairs1 == sent1, $sformatf(
           "%s: joined stream differs from the lanes sent", pass_type.name()));
-    check(fft0_cfg.log2_n == 4'd8 && fft0_cfg.inverse == (pass_type == PASS_D), $sformatf(
-          "%s: FFT configuration", pass_type.name()));
+    check(fft0_cfg.log2_n == 4'd8 && fft0_cfg.inverse == (pass_type inside {PASS_D, PASS_S3}) &&
+          fft1_cfg.log2_n == 4'd8 && fft1_cfg.inverse == (pass_type inside {PASS_D, PASS_S3}),
+          $sformatf("%s: FFT configuration", pass_type.name()));
+    check(pass_type inside {PASS_B, PASS_S1} ? out_beats == 0 : ct_wr_beats == 0, $sformatf(
+          "%s: joined stream went to the wrong sink", pass_type.name()));
+  endtask
+
+  // Passes T and S2, through the multiplier lanes
+  task automatic run_chain(pass_t pass_type, int pct0, int pct1);
+    int beats;
+    mul_drive = 1;
+    foreach (mul_took[i]) mul_took[i].delete();
+    sent0.delete();
+    sent1.delete();
+    took0.delete();
+    took1.delete();
+    back0.delete();
+    back1.delete();
+    pairs0.delete();
+    pairs1.delete();
+    ready_pct0 = pct0;
+    ready_pct1 = pct1;
+    rst_n = 1'b0;
+    pass_bus.ctl = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    pass_bus.ctl.pass <= pass_type;
+    pass_bus.ctl.prm.log2_nr <= 4'd9;
+    pass_bus.ctl.prm.log2_np <= 4'd8;
+    pass_bus.ctl.start <= 1'b1;
+    @(posedge clk);
+    pass_bus.ctl.start <= 1'b0;
+    repeat (60 * BEATS) begin
+      @(posedge clk);
+      if (pass_type == PASS_T ? mul_took[0].size() == BEATS : pairs0.size() == BEATS) break;
+    end
+    repeat (10) @(posedge clk);
+
+    check(mul_took[0] == sent0, $sformatf("%s: lane 1 input differs from the read stream",
+                                          pass_type.name()));
+    if (pass_type == PASS_T) begin
+      check(took0.size() == 0 && took1.size() == 0 && pairs0.size() == 0, "T: stray beats");
+    end else begin
+      beats = 0;
+      for (int i = 0; i < BEATS && i < sent0.size() && i < pairs0.size(); i++) begin
+        if (took0[i] == marked(sent0[i], 0) && mul_took[1][i] == took0[i] &&
+            took1[i] == marked(mul_took[1][i], 1) && mul_took[2][i] == took1[i] &&
+            pairs0[i] == marked(mul_took[2][i], 2)) begin
+          beats++;
+        end
+      end
+      check(beats == BEATS, $sformatf("S2: %0d of %0d beats went through the chain in order",
+                                      beats, BEATS));
+      check(fft0_cfg.log2_n == 4'd9 && !fft0_cfg.inverse && fft1_cfg.log2_n == 4'd9 &&
+            fft1_cfg.inverse, "S2: FFT configuration");
+      check(out_beats == 0, "S2: beats reached the output");
+    end
+  endtask
+
+  // The RD build ignores a CS pass
+  task automatic run_absent(pass_t pass_type);
+    foreach (mul_took[i]) mul_took[i].delete();
+    mul_drive = 1;
+    sent0.delete();
+    took0.delete();
+    took1.delete();
+    ready_pct0 = 100;
+    ready_pct1 = 100;
+    rst_n = 1'b0;
+    pass_bus.ctl = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    pass_bus.ctl.pass <= pass_type;
+    pass_bus.ctl.start <= 1'b1;
+    @(posedge clk);
+    pass_bus.ctl.start <= 1'b0;
+    repeat (200) @(posedge clk);
+    check(sent0.size() == 0 && took0.size() == 0 && took1.size() == 0 &&
+          mul_took[0].size() == 0, $sformatf("%s: routed in the RD build", pass_type.name()));
   endtask
 
   initial begin
     pass_bus.ctl = '0;
+    mul_drive = 0;
     run_pass(PASS_B, 60, 60);
     run_pass(PASS_B, 90, 30);
     run_pass(PASS_B, 30, 90);
     run_pass(PASS_D, 50, 80);
+    if (BUILD == BUILD_CS) begin
+      run_pass(PASS_S1, 60, 60);
+      run_pass(PASS_S1, 90, 30);
+      run_pass(PASS_S3, 30, 90);
+      run_chain(PASS_T, 60, 60);
+      run_chain(PASS_S2, 60, 60);
+      run_chain(PASS_S2, 95, 40);
+    end else begin
+      run_absent(PASS_S1);
+      run_absent(PASS_S2);
+      run_absent(PASS_T);
+    end
     $display("route: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "route failed");
     $finish;
