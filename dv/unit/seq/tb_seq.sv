@@ -1,8 +1,22 @@
-// lip_seq unit testbench
-module tb_seq;
+// lip_seq unit testbench, for the pass program of either build
+module tb_seq #(
+    parameter int BUILD = BUILD_RD
+);
   import lip_pkg::*;
 
   localparam int LOG2_N = 14;
+
+  // Program of the build: first pass, raw pass, the pass after it, two later
+  // passes used as mid-job meeting points, and the pass count
+  localparam bit CS = BUILD == BUILD_CS;
+  localparam job_mode_t BUILD_MODE = CS ? MODE_CS : MODE_RD;
+  localparam job_mode_t OTHER_MODE = CS ? MODE_RD : MODE_CS;
+  localparam pass_t P_FIRST = CS ? PASS_T : PASS_R;
+  localparam pass_t P_RAW = CS ? PASS_S1 : PASS_A;
+  localparam pass_t P_AFTER_RAW = CS ? PASS_S2 : PASS_W;
+  localparam pass_t P_MID = CS ? PASS_S2 : PASS_B;
+  localparam pass_t P_LATE = CS ? PASS_S3 : PASS_C;
+  localparam int PASSES = CS ? 4 : 6;
 
   typedef struct {
     job_prm_t prm;
@@ -30,7 +44,7 @@ module tb_seq;
   lip_ingest_if ingest ();
 
   lip_seq #(
-      .BUILD (BUILD_RD),
+      .BUILD (BUILD),
       .LOG2_N(LOG2_N)
   ) dut (
       .clk(clk),
@@ -114,6 +128,9 @@ module tb_seq;
       PASS_W:  return PASS_B;
       PASS_B:  return PASS_C;
       PASS_C:  return PASS_D;
+      PASS_T:  return PASS_S1;
+      PASS_S1: return PASS_S2;
+      PASS_S2: return PASS_S3;
       default: return PASS_NONE;
     endcase
   endfunction
@@ -122,7 +139,7 @@ module tb_seq;
   function automatic reason_t expect_reason(job_prm_t prm, log2n_t [1:0] ring_log2_nr);
     int nr = 1 << prm.log2_nr;
     int np = 1 << prm.log2_np;
-    if (prm.mode != MODE_RD) return RSN_MODE_ABSENT;
+    if (prm.mode != BUILD_MODE) return RSN_MODE_ABSENT;
     if (prm.log2_nr < 8 || prm.log2_nr > LOG2_N || prm.log2_np < 8 || prm.log2_np > LOG2_N)
       return RSN_BAD_SIZE;
     if (prm.log2_nr != ring_log2_nr[prm.channel]) return RSN_NR_MISMATCH;
@@ -202,7 +219,7 @@ module tb_seq;
         check("start P0", pass.ctl.prm.p0, head.prm.p0);
         check("start ring", pass.ctl.ring, ingest.cfg[head.prm.channel]);
         check("start while no unit busy", pass.busy, 0);
-        if (pass.ctl.pass == PASS_W && !head.raw_done) begin
+        if (pass.ctl.pass == P_AFTER_RAW && !head.raw_done) begin
           queue[0].raw_done = 1;
           floor_pt[head.prm.channel] = further(
             floor_pt[head.prm.channel],
@@ -210,7 +227,7 @@ module tb_seq;
           );
           update_rp();
         end
-        if (pass.ctl.pass == PASS_A) begin
+        if (pass.ctl.pass == P_RAW) begin
           seg_last = head.prm.p0 + (32'd1 << head.prm.log2_np) - 1;
           expect_true("raw pass waits for ingest",
                       done_valid[head.prm.channel] &&
@@ -265,7 +282,7 @@ module tb_seq;
       model_job_t entry;
       entry.prm  = prm;
       entry.slot = job.submit_slot;
-      entry.next = PASS_R;
+      entry.next = P_FIRST;
       foreach (queue[i]) begin
         if (queue[i].slot == entry.slot) begin
           failed++;
@@ -282,7 +299,7 @@ module tb_seq;
     prm = '0;
     prm.tag = tag;
     prm.channel = channel;
-    prm.mode = MODE_RD;
+    prm.mode = BUILD_MODE;
     prm.out_fmt = FMT_SLC;
     prm.log2_nr = 4'd10;
     prm.log2_np = 4'd9;
@@ -432,9 +449,9 @@ module tb_seq;
     stretch = 1;
     pulse_submit(base_job(0, 100, 16'h0001), RSN_OK, "valid job");
     prm = base_job(0, 100, 2);
-    prm.mode = MODE_CS;
+    prm.mode = OTHER_MODE;
     prm.log2_nr = 4'd3;
-    pulse_submit(prm, RSN_MODE_ABSENT, "CS mode, first check wins");
+    pulse_submit(prm, RSN_MODE_ABSENT, "mode of the other build, first check wins");
     prm = base_job(0, 100, 3);
     prm.log2_nr = 4'd7;
     pulse_submit(prm, RSN_BAD_SIZE, "N_r 128");
@@ -523,7 +540,7 @@ module tb_seq;
     done_valid[0] = 1'b1;
     done_count[0] = last_pulse - 1;
     wait_cycles(400);
-    check("raw pass held back", job.active_pass, PASS_A);
+    check("raw pass held back", job.active_pass, P_RAW);
     check("no job behind overtakes", job.active_slot, queue[0].slot);
 
     // Status events land on the active job
@@ -544,7 +561,7 @@ module tb_seq;
     done_valid[1] = 1'b1;
     done_count[1] = 32'hFFFF_FFF0;
     wait_cycles(300);
-    check("job 1 waits across the wrap", job.active_pass, PASS_A);
+    check("job 1 waits across the wrap", job.active_pass, P_RAW);
     done_count[1] = 5000 + 600;
     @(negedge clk);
     evt.shift_sat = 1'b1;
@@ -575,7 +592,7 @@ module tb_seq;
     wait (job.hold_event);
     @(negedge clk);
     check("held after raw pass", job.held, 1);
-    check("held pass is A", job.active_pass, PASS_A);
+    check("held pass is the raw pass", job.active_pass, P_RAW);
 
     // The raw pass is complete, so the job no longer holds RP1 at its P0
     check("RP1 at the floor while held", job.release_pt[1], 6000 + 512 - 64);
@@ -583,6 +600,27 @@ module tb_seq;
     starts0 = starts;
     wait_cycles(200);
     check("no start while held", starts, starts0);
+
+    // Firmware updates the centroid while held, and the next pass takes it
+    begin
+      job_prm_t staged;
+      staged = prm;
+      for (int i = 0; i < GEO_WORDS; i++) staged.geo[i] = $urandom;
+      staged.az_start = 14'd77;
+      @(negedge clk);
+      job.stage = staged;
+      job.update_slot = queue[0].slot;
+      job.update = 1'b1;
+      queue[0].update_open = 1;
+      queue[0].update_cycle = cycle;
+      queue[0].geo_new = staged.geo;
+      queue[0].az_new = staged.az_start;
+      @(negedge clk);
+      job.update = 1'b0;
+      check("update while held", job.update_ok, 1);
+      wait_cycles(20);
+      check("no start after update while held", starts, starts0);
+    end
     @(negedge clk);
     job.resume = 1'b1;
     @(negedge clk);
@@ -595,7 +633,7 @@ module tb_seq;
     @(negedge clk);
     job.step = 1'b1;
     pulse_submit(base_job(0, 6500, 16'hB1), RSN_OK, "step job");
-    for (int p = 0; p < 5; p++) begin
+    for (int p = 0; p < PASSES - 1; p++) begin
       int guard = 0;
       while (!job.held && guard < 5000) begin
         @(negedge clk);
@@ -626,7 +664,7 @@ module tb_seq;
       job_prm_t staged;
       prm = base_job(offset % 2, 10_000 + 600 * offset, 16'(16'hC0 + offset));
       pulse_submit(prm, RSN_OK, "update job");
-      wait (pass.ctl.start && pass.ctl.pass == PASS_B);
+      wait (pass.ctl.start && pass.ctl.pass == P_MID);
       @(negedge clk);
       wait_cycles(offset);
       staged = prm;
@@ -725,7 +763,7 @@ module tb_seq;
       p0 = 200_000 + 1000 * offset;
       pulse_submit(base_job(1, p0, 16'(16'hD8 + offset)), RSN_OK, "race job");
       done_count[1] = p0 + 10_000;
-      wait (pass.ctl.start && pass.ctl.pass == PASS_A);
+      wait (pass.ctl.start && pass.ctl.pass == P_RAW);
       stretch = 1;
       wait_cycles(5);
       stretch = 0;
@@ -737,6 +775,70 @@ module tb_seq;
     check_records("release");
   endtask
 
+  // Steps the head job with STEP up to pass k and keeps that pass busy
+  task automatic hold_in_pass(int k, pass_t p);
+    if (k == 0) stretch = 1;
+    for (int i = 0; i < k; i++) begin
+      int guard = 0;
+      while (!job.held && guard < 5000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (i == k - 1) stretch = 1;
+      @(negedge clk);
+      job.resume = 1'b1;
+      @(negedge clk);
+      job.resume = 1'b0;
+    end
+    wait_cycles(8);
+    check($sformatf("stopped in pass %s", p.name()), job.active_pass, p);
+  endtask
+
+  // An error response and an ABORT in each pass of the program, each
+  // contained to its own job while the other channel's job runs clean
+  task automatic test_every_pass();
+    pass_t p;
+    done_valid = 2'b11;
+    done_count = '{32'd3_000_000, 32'd3_000_000};
+    busy_max = 20;
+    p = P_FIRST;
+    for (int k = 0; k < PASSES; k++) begin
+      logic [31:0] p0 = 32'(2_000_000 + 4000 * k);
+      @(negedge clk);
+      job.step = 1'b1;
+      if (k == 0) stretch = 1;
+      pulse_submit(base_job(0, p0, 16'(16'hA0 + 2 * k)), RSN_OK, "error in pass");
+      pulse_submit(base_job(1, p0, 16'(16'hA1 + 2 * k)), RSN_OK, "clean behind error");
+      hold_in_pass(k, p);
+      @(negedge clk);
+      job.step = 1'b0;
+      evt.axi_err = 1'b1;
+      evt.axi_err_write = k[0];
+      evt.axi_err_resp = RESP_SLVERR;
+      evt.axi_err_addr = 40'(40'h20_0000_0000 + 64 * k);
+      @(negedge clk);
+      evt.axi_err = 1'b0;
+      stretch = 0;
+      finish_head(0, job_status_t'({1'b0, RESP_SLVERR, 3'b000, k[0], !k[0], 1'b0}),
+                  40'(40'h20_0000_0000 + 64 * k), $sformatf("error in %s", p.name()));
+      finish_head(0, '0, '0, $sformatf("clean behind error in %s", p.name()));
+
+      @(negedge clk);
+      job.step = 1'b1;
+      if (k == 0) stretch = 1;
+      pulse_submit(base_job(1, p0 + 1000, 16'(16'hB0 + 2 * k)), RSN_OK, "abort in pass");
+      pulse_submit(base_job(0, p0 + 1000, 16'(16'hB1 + 2 * k)), RSN_OK, "clean behind abort");
+      hold_in_pass(k, p);
+      @(negedge clk);
+      job.step = 1'b0;
+      abort(1);
+      stretch = 0;
+      finish_head(0, '0, '0, $sformatf("clean behind abort in %s", p.name()));
+      check_records($sformatf("error and abort in %s", p.name()));
+      p = model_next(p);
+    end
+  endtask
+
   // Error stop and abort with queued jobs
   task automatic test_stops();
     int stops0;
@@ -746,7 +848,7 @@ module tb_seq;
     stops0 = stops;
     pulse_submit(base_job(0, 300_000, 16'hE0), RSN_OK, "error job");
     pulse_submit(base_job(1, 300_000, 16'hE1), RSN_OK, "clean job");
-    wait (pass.ctl.start && pass.ctl.pass == PASS_B);
+    wait (pass.ctl.start && pass.ctl.pass == P_MID);
     stretch = 1;
     wait_cycles(3);
     @(negedge clk);
@@ -771,7 +873,7 @@ module tb_seq;
     pulse_submit(base_job(1, 310_000, 16'hE3), RSN_OK, "other channel");
     pulse_submit(base_job(0, 311_000, 16'hE4), RSN_OK, "abort queued 1");
     pulse_submit(base_job(0, 312_000, 16'hE5), RSN_OK, "abort queued 2");
-    wait (pass.ctl.start && pass.ctl.pass == PASS_C);
+    wait (pass.ctl.start && pass.ctl.pass == P_LATE);
     stretch = 1;
     abort(0);
     check("stop for abort", stops - stops0, 2);
@@ -838,7 +940,7 @@ module tb_seq;
       model_job_t entry;
       entry.prm  = base_job(0, 7, 16'h1F2);
       entry.slot = job.submit_slot;
-      entry.next = PASS_R;
+      entry.next = P_FIRST;
       queue.push_back(entry);
       update_rp();
     end
@@ -865,6 +967,8 @@ module tb_seq;
     test_records();
     $display("tb_seq: reset");
     test_reset();
+    $display("tb_seq: error and abort in every pass");
+    test_every_pass();
     $display("tb_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_seq failed");
     $finish;
