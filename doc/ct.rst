@@ -277,6 +277,10 @@ buffered in layout. The target fails on negative slack, and a run of
      - ``stop`` through the drain read enable to a WCB row register
      - the same, with more macro loads
 
+``make synth-ct-cs`` does the same for the CS build of ``lip_ct`` at
+``LOG2_N = 10``: 43,936 standard cells and +1,080.9 ps worst setup slack. The
+full size of the CS build has not been synthesized.
+
 Note that ABC does not count macro pins as loads, so a net that ends on many
 macros is left unbuffered in this netlist and looks slower than it will be
 after layout. We keep such fanout small in the RTL. With two-port line RAMs,
@@ -384,6 +388,11 @@ The CS build (``BUILD = 1``) runs its own list in the same testbench, which
    * - D
      - 1.982
      - 2
+
+The CS build measures S1 at 1.957, S2 at 0.996 and S3 at 1.982 samples per
+cycle against targets of 2, 1 and 2 (N_r = N_p = 256), with at most 251, 128
+and 128 reads in flight. S1 reads one beat at a time, so its limit is the
+256 entries of the return buffer rather than 128.
 
 The rates include the first 250 cycles of latency and the drain at the end of
 the pass.

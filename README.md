@@ -99,6 +99,7 @@ simulation speeds are low.
 | `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
+| `test-ct` | samples per cycle at 250-cycle read latency, CS passes S1, S2, S3, and reads in flight | 1.957, 0.996, 1.982; 251, 128, 128 | 2, 1, 2; at least 128 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-ingest` | beats taken per cycle, both channels at one sample per cycle, W ready 40 % of cycles, RD and CS builds | RD 1.000, CS 0.999 | 1 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
@@ -114,6 +115,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 298,284 | +375.8 ps |
 | `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
+| `synth-ct-cs` | `lip_ct` of the CS build, LOG2_N = 10 | 43,936 | +1,080.9 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
 | `synth-ctl` | `lip_ingest`, LOG2_N = 10 | 65,708 | +1,031.4 ps |
 | `synth-ctl` | `lip_out`, LOG2_N = 10 | 35,294 | +701.2 ps |
