@@ -136,6 +136,7 @@ module lip_ct
   );
 
   lip_ct_emit #(
+      .CS(CS),
       .LOG2_N(LOG2_N),
       .RBUF_LOG2(RBUF_LOG2)
   ) u_emit (
@@ -161,6 +162,7 @@ module lip_ct
   );
 
   lip_ct_wr #(
+      .CS    (CS),
       .LOG2_N(LOG2_N)
   ) u_wr (
       .clk             (clk),

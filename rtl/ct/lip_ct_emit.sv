@@ -7,6 +7,7 @@
 module lip_ct_emit
   import lip_pkg::*;
 #(
+    parameter bit CS = 1'b0,
     parameter int LOG2_N = LOG2_N_MAX,
     parameter int RBUF_LOG2 = 8
 ) (
@@ -356,7 +357,7 @@ module lip_ct_emit
   always_comb begin
     pipe_out = pipe[PIPE-1];
     if (pass_q == PASS_A) pipe_out.lanes = LANES_W'(converted);
-    if (pass_q == PASS_S1) pipe_out.lanes = {converted_odd, converted};
+    if (CS && pass_q == PASS_S1) pipe_out.lanes = {converted_odd, converted};
   end
 
   assign pipe_push = pipe_valid[PIPE-1] && !stopping;
@@ -405,7 +406,7 @@ module lip_ct_emit
 
   always_ff @(posedge clk) begin
     raw.data <= out_head.raw[31:0];
-    raw.data_odd <= out_head.raw[63:32];
+    raw.data_odd <= CS ? out_head.raw[63:32] : '0;
     raw.last <= out_head.last;
     raw.eop  <= out_head.eop;
   end

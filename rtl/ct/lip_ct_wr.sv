@@ -7,6 +7,7 @@
 module lip_ct_wr
   import lip_pkg::*;
 #(
+    parameter bit CS = 1'b0,
     parameter int LOG2_N = LOG2_N_MAX
 ) (
     input logic clk,
@@ -102,7 +103,7 @@ module lip_ct_wr
     end else if (go) begin
       pass_q   <= pass;
       stopping <= 1'b0;
-      single_beat <= pass == PASS_S1;
+      single_beat <= CS && pass == PASS_S1;
       running  <= pass inside {PASS_A, PASS_B, PASS_C, PASS_S1, PASS_S2};
     end else if (running) begin
       if (stop) stopping <= 1'b1;
@@ -148,7 +149,7 @@ module lip_ct_wr
       .clk        (clk),
       .rst_n      (rst_n),
       .go         (go && pass inside {PASS_A, PASS_S1, PASS_S2}),
-      .transpose  (pass == PASS_S1),
+      .transpose  (CS && pass == PASS_S1),
       .stop       (stop),
       .log2_nr    (log2_nr),
       .log2_np    (log2_np),
