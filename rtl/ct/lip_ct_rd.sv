@@ -237,7 +237,7 @@ module lip_ct_rd
         end
 
         ST_SLOT_SHIFT: begin
-          slot_offset <= addr_t'(slot) << (log2_nr + log2n_t'(2));
+          slot_offset <= addr_t'(slot) << (5'(log2_nr) + 5'd2);
           state <= ST_SLOT_ADDR;
         end
 
