@@ -165,6 +165,13 @@ is waived as equivalent after reset, with the reason in
 - `make coverage` and `make formal` are not in CI yet. `make formal-ct` is a
   bounded proof to depth 40 (about 27 minutes); pass A does not complete
   within that depth and no unbounded proof converged.
+- The formal proof of the corner turn covers passes A to D only. For S1 and
+  S2 the write-once and every-block properties run as concurrent assertions
+  in `lip_ct_chk` during `test-ct`, but SymbiYosys has not been run on them.
+- The pass A slot offset at N_r = 16,384 overflowed the size field and read
+  unaligned addresses. The fix is in the corner turn, but no test here runs
+  pass A at 16,384 cells (`test-ct` stops at 512), so it is checked only by
+  reasoning until a 16,384-cell top-level job runs on it.
 - The top-level scenes have a zero Doppler centroid. A centroid near
   +-PRF/2 with an ambiguity number set is covered only by the unit tests
   (`test-phgen` for the bin frequencies and window index, `test-out` for the
