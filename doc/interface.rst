@@ -748,7 +748,7 @@ A CS job runs the passes T, S1, S2, S3 in that order.
    * - S1
      - slot status words of the segment, then the CS ring, one cell pair at
        a time
-     - auxiliary buffer, every range cell; Doppler centroid results
+     - auxiliary buffer (every range cell) and the Doppler centroid results
    * - S2
      - auxiliary buffer, one Doppler bin line at a time
      - work buffer, valid range cells
@@ -765,8 +765,8 @@ output image as pass D.
 
 The arithmetic of each pass is in the arithmetic specification. The azimuth
 window table is indexed relative to the Doppler centroid, as that
-specification describes, and so is the range window table of pass T, whose
-entry i belongs to range frequency bin i.
+specification describes, and it also gives the entry of the CS range window
+table that each range frequency bin uses.
 
 Memory layouts
 --------------
