@@ -2,7 +2,8 @@ Corner turn
 ===========
 
 ``lip_ct`` is the only unit that reads memory for processing, and it writes
-the results of passes A, B and C. It has three parts that run independently
+the results of passes A, B and C, and in the CS build of S1 and S2. It has
+three parts that run independently
 once a pass has started: a reader that issues bursts and collects the data in
 a return buffer, an emitter that turns the returned beats into the read
 stream, and a writer that packs the returning stream into work buffer blocks.
@@ -37,6 +38,18 @@ tags.
      - every block of the work buffer in address order, one 2-beat burst each
    * - C
      - blocks (cp, g) with g outer and cp inner, one 2-beat burst each
+
+   * - T
+     - range window table (N_r x 4 bytes), then azimuth window table
+       (N_p x 4 bytes), 2-beat bursts
+   * - S1
+     - first the slot status words as in pass A, then for each cell pair in
+       order the blocks of the segment in pulse order, one beat per read
+   * - S2
+     - the auxiliary buffer in address order, one 2-beat burst per eight
+       samples
+   * - S3
+     - as D
 
 Every burst is split at 4 KB boundaries. With 2-beat reads the 256 entries
 allow up to 128 reads in flight, and at 250 cycles of latency a stream of two
@@ -80,10 +93,31 @@ delay in the other passes.
      - 2 beats of (cell 2cp, cell 2cp+1)
      - end of each group
      - g in 7:2, bin in 1:0
+   * - T
+     - 8 window values on lane 0
+     - end of each table
+     - 0 for the range table, 1 for the azimuth table
+   * - S1
+     - up to 4 pulses of (cell 2cp, cell 2cp+1), converted
+     - end of each cell pair
+     - cp
+   * - S2
+     - 4 samples on lane 0
+     - end of each Doppler bin line
+     - bin
+   * - S3
+     - as D
+     - as D
+     - as D
 
-``eop`` is asserted with the last sample of the pass. In pass A each accepted
-sample is also sent on ``raw`` one cycle later, so ``lip_dce`` sees exactly
-the samples the datapath took. Note that ``raw`` has no ready.
+``eop`` is asserted with the last sample of the pass. In passes A and S1
+each accepted sample is also sent on ``raw`` one cycle later, so ``lip_dce``
+sees exactly the samples the datapath took. Note that ``raw`` has no ready.
+In pass A ``raw.data`` is the sample of the pulse line. In S1 ``raw.data`` is
+cell 2cp and ``raw.data_odd`` cell 2cp+1 of one pulse, in the order of the
+read stream (cell pair outer, pulses P0 to P0 + N_p - 1 inner), with
+``raw.last`` on the last pulse of each cell pair. ``raw.data_odd`` is 0 in
+pass A.
 
 The status beats of pass A are checked here as they arrive. Slot s of the
 segment is good when its first word holds P0 + j and bits 3:0 of its second
@@ -138,6 +172,69 @@ At full size the buffer is four lines of 8,192 words. The one-port layout
 tiles them into 64 ``fakeram7_2048x39`` macros, where two-port RAMs took 512
 ``fakeregfile_128x64`` macros of about the same total area.
 
+CS modes
+--------
+
+The CS build reuses the three parts with four more pass types. Pass T is a
+table pass like W, with two lines. S3 is pass D in every respect. S1 and S2
+are described below.
+
+S1 reads the CS ring, whose blocks hold 2 cells by 4 slots (32 bytes, one
+beat). After the status beats, which are read and checked exactly as in pass
+A, the reader walks the cell pairs cp = 0 to N_r/2 - 1. For each it reads
+N_p/4 blocks starting at block g0 = (P0 mod L)/4, plus one more when P0 is not
+a multiple of 4, and wraps from block L/4 - 1 to block 0 of the same cell
+pair. Each read is one beat, so up to 256 reads are in flight. The emitter
+skips the first P0 mod 4 pulses of the first beat of a line and stops after
+the last pulse of the line, which is in the middle of the last beat when P0
+is not a multiple of 4. For P0 = 5,942 each line is 257 beats, of which the
+first gives pulses 2 and 3 and the last pulses 0 and 1. Both lanes of a pulse
+are converted by their own ``lip_i2f``, exactly as in pass A.
+
+The S1 write stream is two lanes of Doppler bins, and the write-combining
+buffer runs in its transposing mode to turn them into range lines. One W beat
+holds four cells of one bin, so two cell pairs are combined: the buffer keeps
+cell pair 2q in lines 0 and 1 and cell pair 2q + 1 in lines 2 and 3, bin k in
+line k mod 2 (or 2 + k mod 2) at word k/2. Beat (q, k) is lines k mod 2 and
+2 + k mod 2 at word k/2, with cells 4q to 4q + 3 in address order, and is
+written as a one-beat burst to aux base + (k * N_r + 4q) * 8. Beats leave in
+the order q outer, k inner. Bin k of pair 2q + 2 may be written only after
+beat (q, k) has been read out, and beat (q, k) only after pair 2q + 1 has
+written bin k, so the buffer is again a FIFO per word. The drain reads two
+lines at most every other cycle, which is the rate of the input (one word per
+cycle makes half a beat per cycle). A write that meets a drain read waits
+in the holding register as in pass A, and the next write always goes to the
+other line of the pair or to the other pair, so it never meets the held one.
+
+S2 reads the auxiliary buffer as one linear stream of 2-beat bursts, four
+samples per beat, and its write stream is pass A's: one lane, one line of
+N_r cells per Doppler bin, of which the valid cells are packed by the
+write-combining buffer in its pass A mode into work blocks (cp, pq), pq
+counting bin groups.
+
+.. list-table:: Writes per pass
+   :header-rows: 1
+
+   * - Pass
+     - Blocks
+     - Order
+   * - A, S2
+     - (cp, pq) of the valid cell pairs, 2-beat bursts
+     - pq outer, cp inner
+   * - B
+     - every work block, 2-beat bursts
+     - address order
+   * - C
+     - every work block, 2-beat bursts
+     - group order (g outer, cp inner)
+   * - S1
+     - auxiliary beats (q, k), one-beat bursts
+     - q outer, k inner
+
+Every block or beat of a pass is written exactly once, and in S1 and S2 the
+pass reads one buffer and writes another, so no write can overtake a read.
+A stop in S1 or S2 behaves as in pass A.
+
 Stop
 ----
 
@@ -179,6 +276,10 @@ buffered in layout. The target fails on negative slack, and a run of
    * - worst path
      - ``stop`` through the drain read enable to a WCB row register
      - the same, with more macro loads
+
+``make synth-ct-cs`` does the same for the CS build of ``lip_ct`` at
+``LOG2_N = 10``: 43,936 standard cells and +1,080.9 ps worst setup slack. The
+full size of the CS build has not been synthesized.
 
 Note that ABC does not count macro pins as loads, so a net that ends on many
 macros is left unbuffered in this netlist and looks slower than it will be
@@ -238,6 +339,36 @@ for sizes up to 2^16 blocks.
    * - B stop at 128 reads, B, C and A stop mid-pass
      - no request after stop, owed W beats sent, all R and B collected, then
        a clean pass B
+   * - S1 absent in the RD build
+     - a CS pass start issues nothing and drops ``busy``
+
+The CS build (``BUILD = 1``) runs its own list in the same testbench, which
+``make test-ct`` builds a second time.
+
+.. list-table:: Unit test cases of the CS build
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - T windows
+     - both tables, tags 0 and 1, 2-beat reads
+   * - S1 ring wrap, bad slots; S1 P0 5,942; S1 count wrap, full ring
+     - CS ring walk with wrap inside the column, a line starting and ending
+       mid-block, a ring of exactly N_p slots, status check, both raw lanes,
+       one-beat reads, the auxiliary image written in one-beat bursts
+   * - S2 random, S3 random, S1 and S2 random geometry
+     - linear auxiliary read, valid cells into CT blocks, pass D behaviour
+       of S3, random sizes, chirp lengths, P0 and ring lengths
+   * - S1 slow W channel
+     - the transposing buffer stalls its input and loses nothing
+   * - S1, S2, S3 throughput
+     - rate at 250 cycles of latency, fails below 0.95 of the target, and
+       128 reads in flight
+   * - S1 and S3 stop at 128 reads, S1 and S2 stop mid-pass, S1 and S2 read
+       error, S1 and S2 reset in mid-pass
+     - stop at the cycle an error response is seen, reset of the unit and
+       the memory model with reads and writes in flight, quiet ports in and
+       right after reset, then a clean pass
 
 .. list-table:: Measured rates (N_r = N_p = 256, N_c = 32)
    :header-rows: 1
@@ -257,6 +388,11 @@ for sizes up to 2^16 blocks.
    * - D
      - 1.982
      - 2
+
+The CS build measures S1 at 1.957, S2 at 0.996 and S3 at 1.982 samples per
+cycle against targets of 2, 1 and 2 (N_r = N_p = 256), with at most 251, 128
+and 128 reads in flight. S1 reads one beat at a time, so its limit is the
+256 entries of the return buffer rather than 128.
 
 The rates include the first 250 cycles of latency and the drain at the end of
 the pass.

@@ -78,10 +78,11 @@ make lint && make -j4 test JOBS=2 && make elab && make mutants
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the RD build, waivers in `syn/lint_waivers.vlt` with reasons |
+| `make lint` | Verilator `-Wall` and slang on the RD and CS builds, waivers in `syn/lint_waivers.vlt` with reasons |
 | `make test` | every unit test (`test-<unit>`), the model checks (`test-model`) and the top-level tests (`test-top-<name>`) |
 | `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net, in both builds |
 | `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
 | `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
 | `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
@@ -131,6 +132,7 @@ simulation speeds are low.
 | `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
+| `test-ct` | samples per cycle at 250-cycle read latency, CS passes S1, S2, S3, and reads in flight | 1.957, 0.996, 1.982; 251, 128, 128 | 2, 1, 2; at least 128 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-ingest` | beats taken per cycle, both channels at one sample per cycle, W ready 40 % of cycles, RD and CS builds | RD 1.000, CS 0.999 | 1 |
 | `test-out` | samples per cycle into the output pass, SLC, uint16 1 x 1 and binary32 3 x 5 looks | 2 (8,192 beats in 8,205 cycles, setup after the pass start included) | 2 |
@@ -157,6 +159,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 306,958 | +370.6 ps |
 | `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
+| `synth-ct-cs` | `lip_ct` of the CS build, LOG2_N = 10 | 43,936 | +1,080.9 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
 | `synth-ctl` | `lip_ingest`, LOG2_N = 10 | 65,708 | +1,031.4 ps |
 | `synth-ctl` | `lip_out`, LOG2_N = 10 | 101,485 | +462.3 ps |
@@ -191,6 +194,19 @@ is waived as equivalent after reset, with the reason in
   `lip_ingest` and `lip_dce` were linted with Verilator `-Wall` at unit level
   by hand and synthesized alone (`synth-ctl CTL_SYN_BUILD=1`), but not yet
   elaborated or timed inside a CS `lip_top`.
+- The CS build elaborates and lints, and has its corner-turn modes (T, S1,
+  S2, S3), its stream routing, its pass program, its ingest and the S1 mode
+  of `lip_dce`, each tested as a unit in its CS configuration (`test-ct`,
+  `test-route`, `test-seq`, `test-ingest-cs`, `test-dce-cs`). The
+  chirp-scaling multiplies of `lip_spmul` and `lip_phgen` are not built yet:
+  the second and third multiplier lanes of `lip_spmul` are tied off, so a CS
+  job stalls in pass T, and no top-level CS job has run. DR9 and R2 are
+  covered at unit level only, and DR8 waits for the CS top level. The early
+  group write for a job's last pulse is tested only with the pending job
+  list driven by the testbench, not from `lip_seq`.
+- The CS modes of `lip_ingest`, `lip_dce` and `lip_ct` have not been
+  synthesized or timed. The CS gather buffer (four one-port RAMs of 8,192 x
+  64 bits per channel at full size) has not been through macro mapping.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
@@ -221,6 +237,13 @@ is waived as equivalent after reset, with the reason in
 - `make coverage` and `make formal` are not in CI yet. `make formal-ct` is a
   bounded proof to depth 40 (about 27 minutes); pass A does not complete
   within that depth and no unbounded proof converged.
+- The formal proof of the corner turn covers passes A to D only. For S1 and
+  S2 the write-once and every-block properties run as concurrent assertions
+  in `lip_ct_chk` during `test-ct`, but SymbiYosys has not been run on them.
+- The pass A slot offset at N_r = 16,384 overflowed the size field and read
+  unaligned addresses. The fix is in the corner turn, but no test here runs
+  pass A at 16,384 cells (`test-ct` stops at 512), so it is checked only by
+  reasoning until a 16,384-cell top-level job runs on it.
 - The top-level scenes have a zero Doppler centroid. A centroid near
   +-PRF/2 with an ambiguity number set is covered only by the unit tests
   (`test-phgen` for the bin frequencies and window index, `test-out` for the
