@@ -191,14 +191,37 @@ values are written Q.f below, with f fraction bits.
      - CELL0
      - Q32.32
      - R_0 / dr, cells, below 2^31
-   * - 11 to 31
+   * - 11, 12
+     - CS_EREF
+     - Q0.64
+     - 1 - D_ref, formed as x_ref / (1 + D_ref) (CS build)
+   * - 13, 14
+     - CS_SREF
+     - Q0.64
+     - 1/D_ref - 1 (CS build)
+   * - 15, 16
+     - CS_CELLREF
+     - Q32.32
+     - R_ref / dr, cells, below 2^31 (CS build)
+   * - 17, 18
+     - CS_G
+     - signed 64-bit, 48 fraction bits
+     - G = a * (R_ref / dr) * (lambda / dr) (CS build)
+   * - 19, 20
+     - CS_W
+     - signed 64-bit, 48 fraction bits
+     - W = 1 / (4a), samples^2 per cycle (CS build)
+   * - 21 to 31
      - reserved
      -
      - written 0
 
 Here K_r is the range chirp rate (negative for a down-chirp), f_s the range
 sampling rate, lambda the wavelength, V the effective velocity and dr the range
-cell spacing. CHIRP_A holds half the second difference of the chirp phase, so
+cell spacing. The RD build ignores words 11 to 20. In the CS build R_ref is the
+reference range of chirp scaling, a closest-approach slant range, and D_ref
+belongs to the reference Doppler frequency that firmware picks, normally the
+centroid. Both are explained under Chirp scaling. CHIRP_A holds half the second difference of the chirp phase, so
 that every start value of the chirp recurrence is an integer multiple of it.
 Firmware must keep x below 3/4 for every Doppler bin of the job (x is defined
 under Geometry engine).
@@ -485,3 +508,295 @@ y[2cp] in lane 0 and y[2cp + 1] in lane 1 of that bin's line, with the line's
 tag, ``last`` on the final beat of the group and ``eop`` on the final beat of
 the pass. ``shift_sat`` on ``lip_evt_if`` pulses once for every line in which
 the shift of some cell exceeds 64 cells.
+
+Chirp scaling
+^^^^^^^^^^^^^
+
+The CS build focuses with the chirp scaling algorithm as published in
+"Precision SAR processing using chirp scaling" and in the chirp scaling
+chapter of "Digital Processing of Synthetic Aperture Radar Data". Pass S1
+takes the azimuth FFT of the raw data, so pass S2 sees one uncompressed range
+line per Doppler bin k, with samples n = 0 to N_r - 1 at the delays of range
+cells n. S2 multiplies each line three times on its way through the two FFTs:
+
+.. code-block:: text
+
+   line k ──×Φ1(n)── FFT0 (forward, N_r) ──×Φ2(m)·w_r── FFT1 (inverse, N_r) ──×Φ3(r)·w_a── write
+
+Φ1 (chirp scaling) gives every target the range migration of the reference
+range R_ref. Φ2 compresses in range, includes secondary range compression and
+removes the bulk migration of R_ref. Φ3 is the azimuth matched filter together
+with the residual phase that Φ1 leaves behind. Pass S3 then takes the azimuth
+IFFT as pass D does.
+
+Continuous form
+"""""""""""""""
+
+For bin k, with nu, x and D = sqrt(1 - x) from the geometry engine, D_ref the
+same function at the reference Doppler frequency, R_0 the slant range of cell
+0 and the geometry words as defined above:
+
+.. code-block:: text
+
+   Y     = G * x / D^3                       secondary range compression term
+   a_m   = a / (1 - Y)                       chirp rate in the range-Doppler domain
+   alpha = D_ref / D - 1                     scaling factor
+   n_ref = R_ref / (D dr) - R_0 / dr + N_c/2 chirp centre of the reference range
+   r_0   = R_ref / (D_ref dr) - R_0 / dr     image cell of the reference range
+
+   Φ1(n) = a_m * alpha * (n - n_ref)^2
+   Φ2(j) = W (1 - Y) (D / D_ref) (j / N_r)^2
+           + (R_ref/dr * (1/D - 1/D_ref) + N_c/2) * (j / N_r)
+   Φ3(r) = 2 D D_ref (R_0 + r dr) / lambda  -  a_m * alpha * (D_ref / D) * (r - r_0)^2
+
+all in cycles, applied as exp(+j 2 pi Φ). Φ2 is a function of the signed
+frequency index j of FFT bin m: j = m for m below N_r/2 and j = m - N_r from
+N_r/2 on, so j / N_r is the range frequency in units of f_s. G x / D^3 is the
+book's K_r c R_ref f^2 / (2 V^2 f_0^3 D^3) written in cells and cycles, and W
+(1 - Y) D / D_ref is 1 / (4 a_m (1 + alpha)), the inverse of the chirp rate
+after scaling. The N_c/2 terms move each target from its chirp centre to the
+cell where its chirp starts, as the RD reference does.
+
+A point target at closest-approach range R_t focuses at output cell
+(R_t / D_ref - R_0) / dr, so the image range axis is the closest-approach
+range divided by D_ref. The range and residual phases cancel exactly for a
+target on an output cell, and every such target keeps the same constant phase
+(1/8 cycle from the stationary-phase integral) in every Doppler bin.
+
+Integer form
+""""""""""""
+
+The per-bin values below are exact integers. Products are exact, ``>>`` on a
+signed value is the arithmetic shift (floor), and "mod 2^64" is applied last.
+The engine starts from its X, D, E and S of the bin (see Geometry engine) and
+the words A (CHIRP_A), EREF, SREF, CELLREF, G, W, CELL0, PHASE0 and PHASE1. L_r
+is log2(N_r). Widths in parentheses hold every value inside the limits.
+
+.. code-block:: text
+
+   T   = 2^64 + S                            1/D             (Q1.64, 65 bits)
+   T2  = (T * T) >> 64                       1/D^2           (66 bits)
+   T3  = (T2 * T) >> 64                      1/D^3           (67 bits)
+   Z   = (X * T3) >> 64                      x / D^3         (67 bits)
+   Y   = (G * Z) >> 48                       Y * 2^64        (signed)
+   U   = 2^64 - Y                            (1 - Y) * 2^64  (66 bits)
+   AL  = S - ((EREF * T) >> 64)              alpha * 2^64    (signed, 65 bits)
+
+   M   = (|A| * |AL|) >> 64
+   P1  = floor(M * 2^64 / U), negated if A and AL differ in sign
+                                             a_m * alpha * 2^64 (signed)
+   P3  = P1 + ((P1 * AL) >> 64)              P1 * (1 + alpha)
+
+   NR  = ((CELLREF * T) >> 64) - CELL0 + N_c * 2^31       n_ref * 2^32 (signed)
+   R0  = ((CELLREF * (2^64 + SREF)) >> 64) - CELL0        r_0 * 2^32 (signed)
+
+   V1  = (W * U) >> 48                       W (1 - Y) * 2^64 (signed)
+   V2  = (V1 * D) >> 64
+   V3  = (V2 * (2^64 + SREF)) >> 64          W (1 - Y) D / D_ref * 2^64
+   q   = V3 >> (2 L_r)                       per bin^2
+   l   = ((CELLREF * (S - SREF)) >> (32 + L_r)) + N_c * 2^(63 - L_r)
+
+   DD  = D - ((D * EREF) >> 64)              D * D_ref * 2^64 (65 bits)
+   F0  = (PHASE0 * DD) >> 32                 as pass C, with DD for D
+   F1  = (PHASE1 * DD) >> 32
+
+``alpha = D_ref (1 + S) - 1`` and ``D_ref = 1 - EREF`` give AL without any
+division, and ``1/D = 1 + S`` and ``1/D_ref = 1 + SREF`` keep every other value
+to products, so the only new division is the one for P1. It is the truncating
+restoring division of the geometry engine (remainder M, 64 quotient bits) on
+the magnitudes, which truncates P1 toward zero. 1 - D enters only through E and
+S, which the engine forms as x/(1 + D) and never by subtraction, and the same
+holds for 1 - D_ref in EREF.
+
+Firmware must keep |Y| at most 1/2 in every bin of the job, besides x below
+3/4. With |a| below 1/4, which the chirp length limit already implies, M is
+then below U/2. If firmware breaks the limit and M reaches U, the magnitude of
+P1 is 2^64 - 1, and if U is not positive the phases are not specified.
+
+Φ1 recurrence
+"""""""""""""
+
+Each quadratic is run as a recurrence of three 64-bit words: phase, step and
+the second difference, all Q0.64 modulo one cycle. Only the phase is
+truncated, to its top 32 bits, at the sincos input. For Φ1 over the samples n
+= 0 to N_r - 1 of a line:
+
+.. code-block:: text
+
+   c1 = (P1 * (-2 * NR)) >> 32
+   c0 = (P1 * ((NR * NR) >> 32)) >> 32
+
+   phase(0) = c0                mod 2^64
+   step(0)  = c1 + P1           mod 2^64
+   phase(n+1) = phase(n) + step(n)
+   step(n+1)  = step(n) + 2 * P1
+
+so that ``phase(n) = c0 + c1 n + P1 n^2 mod 2^64`` exactly, which the model may
+use instead. The phasor is ``sincos(phase(n) >> 32)`` and ``lip_spmul`` forms
+``cmul(x, phasor)`` for the data sample x. There is no window in Φ1.
+
+Φ2 recurrence
+"""""""""""""
+
+Φ2 runs over the N_r bins of FFT0 in natural order. Bin N_r/2 is the most
+negative frequency, so a single recurrence from bin 0 would give the upper half
+of the spectrum the phases of positive frequencies. The recurrence therefore
+restarts at bin N_r/2 from seeds for -f_s/2:
+
+.. code-block:: text
+
+   bins 0 .. N_r/2 - 1            bins N_r/2 .. N_r - 1
+   phase = 0                      phase = (q << (2 L_r - 2)) - (l << (L_r - 1))
+   step  = q + l                  step  = q - (q << L_r) + l
+   second difference 2q           second difference 2q
+
+all modulo 2^64, which gives ``phase(m) = q j^2 + l j mod 2^64`` with j the
+signed index above. The phasor is scaled by the range window before the
+multiply:
+
+.. code-block:: text
+
+   e  = (m + N_r/2) mod N_r
+   p  = sincos(phase(m) >> 32)
+   w  = range window entry e
+   y  = cmul(x, (w * p.re, w * p.im))         each product rounded
+
+Entry 0 of the range window is -f_s/2 and entry N_r/2 is zero frequency, so
+the window table is written in frequency order.
+
+Φ3 recurrence
+"""""""""""""
+
+Φ3 runs over the range cells r = 0 to N_r - 1 of the output of FFT1. The
+residual term has the form of Φ1 with -P3 for P1 and R0 for NR:
+
+.. code-block:: text
+
+   h3  = -P3
+   c31 = (h3 * (-2 * R0)) >> 32
+   c30 = (h3 * ((R0 * R0) >> 32)) >> 32
+
+   phase(0) = F0 + c30             mod 2^64
+   step(0)  = F1 + c31 + h3        mod 2^64
+   second difference 2 * h3
+
+so ``phase(r) = F0 + c30 + (F1 + c31) r + h3 r^2 mod 2^64``. The phasor is
+scaled by azimuth window entry idx of the bin, the entry that the geometry
+engine gives (see Geometry engine), so the window stays centred on the
+centroid when UPDATE moves it:
+
+.. code-block:: text
+
+   y = cmul(x, (w_a[idx] * p.re, w_a[idx] * p.im))
+
+Window store
+""""""""""""
+
+Pass T writes both window tables into the spectrum store. Line 0 of the read
+stream carries the N_r range window values and line 1 the N_p azimuth window
+values, each value in the real part of lane 0. Store entry i receives the
+range window value i in its low word and the azimuth window value i in its
+high word. The imaginary parts are ignored. In S2 the store is only read: the
+low word at entry e for Φ2 and the high word at entry idx for Φ3.
+
+Worked example
+""""""""""""""
+
+Take a C-band geometry with lambda = 0.0555 m, V = 7,100 m/s, PRF = 1,700 Hz,
+f_s = 60 MHz (dr = 2.498 m), R_0 = 850 km, N_r = N_p = 1,024, a chirp of
+N_c = 512 samples and 30 MHz (a = 2^-11), a centroid of 3.25 PRF
+(nu_c = 0.25, M = 3) with D_ref taken there, and R_ref at cell 512. The words
+are
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Value
+   * - CHIRP_A
+     - 0x0020000000000000
+   * - BETA
+     - 0x01B371F8
+   * - DC_FRAC, DC_AMBIG
+     - 0x40000000, 3
+   * - PHASE0
+     - 0x01D362E6A1710250
+   * - PHASE1
+     - 0x0000005A071B9E2C
+   * - CELL0
+     - 0x0005310B6089C3A4
+   * - CS_EREF
+     - 0x000F4823D261A206
+   * - CS_SREF
+     - 0x000F490D68DA1000
+   * - CS_CELLREF
+     - 0x0005330B6089C3A4
+   * - CS_G
+     - 0x0003B23A84222D7A
+   * - CS_W
+     - 0x0200000000000000
+
+Bin 800 has idx = 32 and n = 2,848 (2.78125 PRF), and the engine gives
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Integer
+   * - X
+     - 0x16615F749679A7
+   * - D
+     - 0xFFF4CF11A6C9CE29
+   * - S
+     - 0xB316B9C85F189
+   * - Y
+     - 0x52C3CA929B0860
+   * - AL
+     - -1,151,614,993,896,673
+   * - P1
+     - -563,023,045,347
+   * - P3
+     - -562,987,896,284
+   * - NR
+     - 0x33A3271D6FA (826.20 samples)
+   * - R0
+     - 0x24F797E9F58 (591.47 cells)
+   * - q
+     - 0x1FF62A4AD928AA
+   * - l
+     - 0x3AAE3CCDE89ACA2D
+   * - DD
+     - 0xFFE58798D9B35266
+
+The seeds and the first phases of the three recurrences are
+
+.. list-table::
+   :header-rows: 1
+
+   * - Recurrence
+     - phase(0)
+     - step(0)
+     - second difference
+     - next phases
+   * - Φ1
+     - 0xFAAA9E9F2BDBD302
+     - 0x00034D9FA17F62F6
+     - 0xFFFFFEF9D26C3A3A
+     - 0xFAADEC3ECD5B35F8, 0xFAB138D84146D328
+   * - Φ2, bins 0 on
+     - 0
+     - 0x3ACE32F83373F2D7
+     - 0x003FEC5495B25154
+     - 0x3ACE32F83373F2D7 (bin 1)
+   * - Φ2, bins 512 on
+     - 0x7C2F8F936D13A600
+     - 0xBAF589CCCED14AD7
+     - 0x003FEC5495B25154
+     - 0x372519603BE4F0D7 (bin 513)
+   * - Φ3
+     - 0xC61184F73E3D9646
+     - 0xFDCA308FC6EAA507
+     - 0x0000010629631BB8
+     - 0xC3DBB58705283B4D
+
+Bin 511 has phase 0x7ABBD766D5D8107D.
