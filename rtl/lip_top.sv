@@ -114,6 +114,13 @@ module lip_top
   lip_stream_if #(.LANES(2)) out_in ();
   lip_phasor_if phasor_bus ();
   lip_shift_if shift_bus ();
+  lip_stream_if #(.LANES(1)) spmul_in2 ();
+  lip_stream_if #(.LANES(1)) spmul_out2 ();
+  lip_stream_if #(.LANES(1)) spmul_in3 ();
+  lip_stream_if #(.LANES(1)) spmul_out3 ();
+  lip_phasor_if cs_phasor1 ();
+  lip_phasor_if cs_phasor2 ();
+  lip_phasor_if cs_phasor3 ();
 
   fft_cfg_t fft0_cfg;
   fft_cfg_t fft1_cfg;
@@ -343,7 +350,8 @@ module lip_top
   );
 
   lip_spmul #(
-      .LOG2_N(LOG2_N)
+      .LOG2_N(LOG2_N),
+      .BUILD (BUILD)
   ) u_spmul (
       .clk(clk),
       .rst_n(rst_n),
@@ -351,8 +359,30 @@ module lip_top
       .busy(pass_bus.busy[UNIT_SPMUL]),
       .in(spmul_in),
       .out(spmul_out),
-      .phasor(phasor_bus)
+      .phasor(phasor_bus),
+      .in2(spmul_in2),
+      .out2(spmul_out2),
+      .in3(spmul_in3),
+      .out3(spmul_out3),
+      .phasor1(cs_phasor1),
+      .phasor2(cs_phasor2),
+      .phasor3(cs_phasor3)
   );
+
+  // The S2 streams of lip_spmul have no route port in this version, so they
+  // are held idle here
+  assign spmul_in2.valid = 1'b0;
+  assign spmul_in2.data = '0;
+  assign spmul_in2.last = 1'b0;
+  assign spmul_in2.eop = 1'b0;
+  assign spmul_in2.tag = '0;
+  assign spmul_in3.valid = 1'b0;
+  assign spmul_in3.data = '0;
+  assign spmul_in3.last = 1'b0;
+  assign spmul_in3.eop = 1'b0;
+  assign spmul_in3.tag = '0;
+  assign spmul_out2.ready = 1'b0;
+  assign spmul_out3.ready = 1'b0;
 
   lip_phgen #(
       .LOG2_N(LOG2_N)
@@ -364,7 +394,10 @@ module lip_top
       .table_in(phgen_table),
       .chirp(phgen_chirp),
       .phasor(phasor_bus),
-      .shift(shift_bus)
+      .shift(shift_bus),
+      .phasor1(cs_phasor1),
+      .phasor2(cs_phasor2),
+      .phasor3(cs_phasor3)
   );
 
   lip_dce #(

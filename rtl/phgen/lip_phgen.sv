@@ -4,10 +4,12 @@
 // engines prepare the next group of Doppler bins while the current group
 // streams, and two phase recurrences per beat feed two sincos lanes in the
 // data's group order. Beats enter the pipeline only with room in the FIFO.
+// The CS build adds the pass S2 phases of lip_phgen_cs on their own ports.
 module lip_phgen
   import lip_pkg::*;
 #(
-    parameter int LOG2_N = LOG2_N_MAX
+    parameter int LOG2_N = LOG2_N_MAX,
+    parameter int BUILD  = BUILD_RD
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -16,7 +18,10 @@ module lip_phgen
            lip_stream_if.snk table_in,
            lip_stream_if.src chirp,
            lip_phasor_if.src phasor,
-           lip_shift_if.src  shift
+           lip_shift_if.src  shift,
+           lip_phasor_if.src phasor1,
+           lip_phasor_if.src phasor2,
+           lip_phasor_if.src phasor3
 );
 
   localparam int LANES = 2;
@@ -73,18 +78,20 @@ module lip_phgen
   // expects, and the rest of the unit runs from local copies of them so that
   // their fan-out stays off the sequencer register.
   logic start_q;
+  logic rd_busy;
+  logic cs_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_q <= 1'b0;
       flush <= 1'b0;
-      busy <= 1'b0;
+      rd_busy <= 1'b0;
     end else begin
       start_q <= pass.ctl.start;
       flush   <= pass.ctl.stop;
-      if (pass.ctl.stop) busy <= 1'b0;
-      else if (pass.ctl.start) busy <= pass.ctl.pass inside {PASS_R, PASS_C};
-      else if (pop && out_beat.eop) busy <= 1'b0;
+      if (pass.ctl.stop) rd_busy <= 1'b0;
+      else if (pass.ctl.start) rd_busy <= pass.ctl.pass inside {PASS_R, PASS_C};
+      else if (pop && out_beat.eop) rd_busy <= 1'b0;
     end
   end
 
@@ -214,6 +221,11 @@ module lip_phgen
   logic [63:0] geo_phase_slope[BINS];
   logic [95:0] geo_shift_start[BINS];
   logic [63:0] geo_shift_slope[BINS];
+  // Only the CS engine takes x and D
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [63:0] geo_x[BINS];
+  logic [64:0] geo_root[BINS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] shift_full;
   index_t bank_win_idx[2][BINS];
   logic [63:0] bank_phase_start[2][BINS];
@@ -241,7 +253,9 @@ module lip_phgen
         .phase_start(geo_phase_start[bin]),
         .phase_slope(geo_phase_slope[bin]),
         .shift_start(geo_shift_start[bin]),
-        .shift_slope(geo_shift_slope[bin])
+        .shift_slope(geo_shift_slope[bin]),
+        .x_out      (geo_x[bin]),
+        .root_out   (geo_root[bin])
     );
   end
 
@@ -481,5 +495,37 @@ module lip_phgen
   assign phasor.win_idx = {out_beat.win_idx, out_beat.win_idx};
   assign phasor.last = out_beat.last;
   assign phasor.tag = out_beat.tag;
+
+  // Chirp scaling phases, or idle ports in the RD build
+  if (BUILD == BUILD_CS) begin : g_cs
+    lip_phgen_cs u_cs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .pass   (pass),
+        .busy   (cs_busy),
+        .phasor1(phasor1),
+        .phasor2(phasor2),
+        .phasor3(phasor3)
+    );
+  end else begin : g_rd
+    assign cs_busy = 1'b0;
+    assign phasor1.valid = 1'b0;
+    assign phasor1.phasor = '0;
+    assign phasor1.win_idx = '0;
+    assign phasor1.last = 1'b0;
+    assign phasor1.tag = '0;
+    assign phasor2.valid = 1'b0;
+    assign phasor2.phasor = '0;
+    assign phasor2.win_idx = '0;
+    assign phasor2.last = 1'b0;
+    assign phasor2.tag = '0;
+    assign phasor3.valid = 1'b0;
+    assign phasor3.phasor = '0;
+    assign phasor3.win_idx = '0;
+    assign phasor3.last = 1'b0;
+    assign phasor3.tag = '0;
+  end
+
+  assign busy = rd_busy || cs_busy;
 
 endmodule

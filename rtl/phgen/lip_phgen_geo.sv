@@ -22,7 +22,9 @@ module lip_phgen_geo
     output logic   [63:0] phase_start,
     output logic   [63:0] phase_slope,
     output logic   [95:0] shift_start,
-    output logic   [63:0] shift_slope
+    output logic   [63:0] shift_slope,
+    output logic   [63:0] x_out,
+    output logic   [64:0] root_out
 );
 
   localparam int MUL_LAT = 3;
@@ -100,6 +102,9 @@ module lip_phgen_geo
   logic [REM_W-1:0] root_trial;
   logic [REM_W-1:0] quot_shifted;
   logic shift_saturates;
+
+  assign x_out = x_value;
+  assign root_out = root;
 
   assign root_shifted = {remainder[REM_W-3:0], radicand[129:128]};
   assign root_trial   = REM_W'({root, 2'b01});

@@ -2,11 +2,13 @@
 // Passes R and W write the store as beats arrive. Passes A and C run one
 // free-running pipeline (store read, window scaling, complex multiply) into an
 // output FIFO, and a beat only enters when the FIFO is sure to have room for
-// it, so nothing in the pipeline ever waits on out.ready.
+// it, so nothing in the pipeline ever waits on out.ready. The CS build adds
+// passes T and S2 in lip_spmul_cs, which shares the in and out ports.
 module lip_spmul
   import lip_pkg::*;
 #(
-    parameter int LOG2_N = LOG2_N_MAX
+    parameter int LOG2_N = LOG2_N_MAX,
+    parameter int BUILD  = BUILD_RD
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -14,7 +16,14 @@ module lip_spmul
     output logic             busy,
            lip_stream_if.snk in,
            lip_stream_if.src out,
-           lip_phasor_if.snk phasor
+           lip_phasor_if.snk phasor,
+           lip_stream_if.snk in2,
+           lip_stream_if.src out2,
+           lip_stream_if.snk in3,
+           lip_stream_if.src out3,
+           lip_phasor_if.snk phasor1,
+           lip_phasor_if.snk phasor2,
+           lip_phasor_if.snk phasor3
 );
 
   localparam int DEPTH = 1 << LOG2_N;
@@ -45,6 +54,7 @@ module lip_spmul
 
   // Entry
   logic fire;
+  logic rd_in_ready;
   logic can_enter;
   logic [OCC_W-1:0] occupancy;
   logic pop;
@@ -70,6 +80,7 @@ module lip_spmul
   beat_t fifo_out;
   logic fifo_rst_n;
   logic fifo_in_ready;
+  logic rd_out_valid;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
 
   // Pass control. Busy answers start and stop at once, as the sequencer
@@ -77,6 +88,8 @@ module lip_spmul
   // their fan-out stays off the sequencer register.
   logic start_q;
   logic done;
+  logic rd_busy;
+  logic cs_busy;
 
   assign done = (store_pass && fire && in.eop) || (mult_pass && pop && out.eop);
 
@@ -84,13 +97,13 @@ module lip_spmul
     if (!rst_n) begin
       start_q <= 1'b0;
       flush <= 1'b0;
-      busy <= 1'b0;
+      rd_busy <= 1'b0;
     end else begin
       start_q <= pass.ctl.start;
       flush   <= pass.ctl.stop;
-      if (pass.ctl.stop) busy <= 1'b0;
-      else if (pass.ctl.start) busy <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
-      else if (done) busy <= 1'b0;
+      if (pass.ctl.stop) rd_busy <= 1'b0;
+      else if (pass.ctl.start) rd_busy <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
+      else if (done) rd_busy <= 1'b0;
     end
   end
 
@@ -115,19 +128,19 @@ module lip_spmul
   assign can_enter  = occupancy < OCC_W'(FIFO_DEPTH);
 
   always_comb begin
-    in.ready = 1'b0;
+    rd_in_ready = 1'b0;
     phasor.ready = 1'b0;
     if (store_pass) begin
-      in.ready = 1'b1;
+      rd_in_ready = 1'b1;
     end else if (mult_pass && pass_type == PASS_A) begin
-      in.ready = can_enter;
+      rd_in_ready = can_enter;
     end else if (mult_pass) begin
-      in.ready = can_enter && phasor.valid;
+      rd_in_ready = can_enter && phasor.valid;
       phasor.ready = can_enter && in.valid;
     end
   end
 
-  assign fire = in.valid && in.ready;
+  assign fire = in.valid && rd_in_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start_q) begin
@@ -231,16 +244,83 @@ module lip_spmul
       .in_valid (valid_pipe[PIPE_LAT-1]),
       .in_ready (fifo_in_ready),
       .in_data  (fifo_in),
-      .out_valid(out.valid),
+      .out_valid(rd_out_valid),
       .out_ready(out.ready),
       .out_data (fifo_out),
       .count    (fifo_count)
   );
 
-  assign out.data = fifo_out.data;
-  assign out.last = fifo_out.ctl.last;
-  assign out.eop = fifo_out.ctl.eop;
-  assign out.tag = fifo_out.ctl.tag;
-  assign pop = out.valid && out.ready;
+  assign pop = rd_out_valid && out.ready;
+
+  // Chirp scaling lanes, or idle ports in the RD build
+  if (BUILD == BUILD_CS) begin : g_cs
+    logic cs_in_ready;
+    logic cs_out_valid;
+    cplx_t cs_out_data;
+    logic cs_out_last;
+    logic cs_out_eop;
+    tag_t cs_out_tag;
+
+    lip_spmul_cs #(
+        .LOG2_N(LOG2_N)
+    ) u_cs (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .pass     (pass),
+        .busy     (cs_busy),
+        .in_valid (in.valid),
+        .in_ready (cs_in_ready),
+        .in_data  (in.data[0]),
+        .in_last  (in.last),
+        .in_eop   (in.eop),
+        .in_tag   (in.tag),
+        .out_valid(cs_out_valid),
+        .out_ready(out.ready),
+        .out_data (cs_out_data),
+        .out_last (cs_out_last),
+        .out_eop  (cs_out_eop),
+        .out_tag  (cs_out_tag),
+        .in2      (in2),
+        .out2     (out2),
+        .in3      (in3),
+        .out3     (out3),
+        .phasor1  (phasor1),
+        .phasor2  (phasor2),
+        .phasor3  (phasor3)
+    );
+
+    // Only one side is active in a pass, so the ports simply merge
+    assign in.ready = rd_in_ready || cs_in_ready;
+    assign out.valid = rd_out_valid || cs_out_valid;
+    assign out.data = cs_out_valid ? {CPLX_W'(0), cs_out_data} : fifo_out.data;
+    assign out.last = cs_out_valid ? cs_out_last : fifo_out.ctl.last;
+    assign out.eop = cs_out_valid ? cs_out_eop : fifo_out.ctl.eop;
+    assign out.tag = cs_out_valid ? cs_out_tag : fifo_out.ctl.tag;
+  end else begin : g_rd
+    assign cs_busy = 1'b0;
+    assign in.ready = rd_in_ready;
+    assign out.valid = rd_out_valid;
+    assign out.data = fifo_out.data;
+    assign out.last = fifo_out.ctl.last;
+    assign out.eop = fifo_out.ctl.eop;
+    assign out.tag = fifo_out.ctl.tag;
+    assign in2.ready = 1'b0;
+    assign in3.ready = 1'b0;
+    assign out2.valid = 1'b0;
+    assign out2.data = '0;
+    assign out2.last = 1'b0;
+    assign out2.eop = 1'b0;
+    assign out2.tag = '0;
+    assign out3.valid = 1'b0;
+    assign out3.data = '0;
+    assign out3.last = 1'b0;
+    assign out3.eop = 1'b0;
+    assign out3.tag = '0;
+    assign phasor1.ready = 1'b0;
+    assign phasor2.ready = 1'b0;
+    assign phasor3.ready = 1'b0;
+  end
+
+  assign busy = rd_busy || cs_busy;
 
 endmodule

@@ -1,5 +1,7 @@
 // Unit testbench of lip_phgen, its sincos and its geometry engine
-module tb_phgen;
+module tb_phgen #(
+    parameter int BUILD = 0
+);
   import lip_pkg::*;
 
   localparam int SINCOS_LAT = 22;
@@ -126,6 +128,8 @@ module tb_phgen;
   logic [63:0] geo_phase_slope;
   logic [95:0] geo_shift_start;
   logic [63:0] geo_shift_slope;
+  logic [63:0] geo_x;
+  logic [64:0] geo_root;
 
   lip_phgen_geo u_geo (
       .clk        (clk),
@@ -144,7 +148,9 @@ module tb_phgen;
       .phase_start(geo_phase_start),
       .phase_slope(geo_phase_slope),
       .shift_start(geo_shift_start),
-      .shift_slope(geo_shift_slope)
+      .shift_slope(geo_shift_slope),
+      .x_out      (geo_x),
+      .root_out   (geo_root)
   );
 
   function automatic geometry_t make_geometry(int log2_np, real beta, real dc, int ambig,
@@ -215,8 +221,13 @@ module tb_phgen;
   lip_phasor_if phasor_bus ();
   lip_shift_if shift_bus ();
 
+  lip_phasor_if phasor1_bus ();
+  lip_phasor_if phasor2_bus ();
+  lip_phasor_if phasor3_bus ();
+
   lip_phgen #(
-      .LOG2_N(LOG2_N_MAX)
+      .LOG2_N(LOG2_N_MAX),
+      .BUILD (BUILD)
   ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -225,7 +236,10 @@ module tb_phgen;
       .table_in(table_bus),
       .chirp   (chirp_bus),
       .phasor  (phasor_bus),
-      .shift   (shift_bus)
+      .shift   (shift_bus),
+      .phasor1 (phasor1_bus),
+      .phasor2 (phasor2_bus),
+      .phasor3 (phasor3_bus)
   );
 
   int ready_pct = 70;
@@ -477,6 +491,8 @@ module tb_phgen;
           "pass C gave %0d shift words for %0d lines", shifts, 4 * groups));
   endtask
 
+`include "tb_phgen_cs.svh"
+
   initial begin
     int cycles;
     int worst_cycles;
@@ -486,6 +502,13 @@ module tb_phgen;
     sc_phase = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    if (BUILD == BUILD_CS) begin
+      run_cs();
+      $display("phgen: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "phgen test failed");
+      $finish;
+    end
 
     // Sincos, bit-exact and against libm
     slow = $test$plusargs("slow");
@@ -546,6 +569,9 @@ module tb_phgen;
     cfg = make_geometry(10, 0.01, 0.2, 0, 5.0e7, 60.0, 1.0e6);
     test_pass_c(9, 64, cfg, 3000, cycles);
     test_pass_r(9, 64, 1'b0, 64'h0000_0100_0000_0000);
+
+    check(idle_violations == 0, $sformatf(
+          "CS phasor ports active in the RD build in %0d cycles", idle_violations));
 
     $display("phgen: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "phgen test failed");

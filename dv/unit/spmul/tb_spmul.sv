@@ -1,5 +1,7 @@
 // Unit testbench of lip_spmul against the model's binary32 operators
-module tb_spmul;
+module tb_spmul #(
+    parameter int BUILD = 0
+);
   import lip_pkg::*;
 
   localparam int LOG2_N = 12;
@@ -26,17 +28,32 @@ module tb_spmul;
   lip_stream_if #(.LANES(2)) in_bus ();
   lip_stream_if #(.LANES(2)) out_bus ();
   lip_phasor_if phasor_bus ();
+  lip_stream_if #(.LANES(1)) in2_bus ();
+  lip_stream_if #(.LANES(1)) out2_bus ();
+  lip_stream_if #(.LANES(1)) in3_bus ();
+  lip_stream_if #(.LANES(1)) out3_bus ();
+  lip_phasor_if phasor1_bus ();
+  lip_phasor_if phasor2_bus ();
+  lip_phasor_if phasor3_bus ();
 
   lip_spmul #(
-      .LOG2_N(LOG2_N)
+      .LOG2_N(LOG2_N),
+      .BUILD (BUILD)
   ) dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .pass  (pass_bus),
-      .busy  (busy),
-      .in    (in_bus),
-      .out   (out_bus),
-      .phasor(phasor_bus)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pass   (pass_bus),
+      .busy   (busy),
+      .in     (in_bus),
+      .out    (out_bus),
+      .phasor (phasor_bus),
+      .in2    (in2_bus),
+      .out2   (out2_bus),
+      .in3    (in3_bus),
+      .out3   (out3_bus),
+      .phasor1(phasor1_bus),
+      .phasor2(phasor2_bus),
+      .phasor3(phasor3_bus)
   );
 
   always #1 clk = ~clk;
@@ -129,8 +146,11 @@ module tb_spmul;
   drive_t data_queue  [$];
   drive_t phasor_queue[$];
 
+  // Upstream units drop their beats on a stop as well
+  bit source_flush = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || source_flush) begin
       in_bus.valid <= 1'b0;
       phasor_bus.valid <= 1'b0;
     end else begin
@@ -354,10 +374,19 @@ module tb_spmul;
     end
   endtask
 
+`include "tb_spmul_cs.svh"
+
   initial begin
     pass_bus.ctl = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    if (BUILD == BUILD_CS) begin
+      run_cs();
+      $display("spmul: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "spmul test failed");
+      $finish;
+    end
 
     run_pass_r(N);
     run_pass_a(N, 2);
@@ -384,6 +413,13 @@ module tb_spmul;
     run_pass_w(N);
     run_pass_c(64, 4, N);
     check_drained();
+
+    if (idle_violations != 0) begin
+      $display("ERROR: ", "CS ports active in the RD build in %0d cycles", idle_violations);
+      failed++;
+    end else begin
+      passed++;
+    end
 
     $display("spmul: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "spmul test failed");

@@ -1,14 +1,25 @@
-# lip_spmul unit test
+# lip_spmul unit test, RD and CS builds
 SPMUL_BUILD := $(BUILD_DIR)/unit-spmul
+SPMUL_CS_BUILD := $(BUILD_DIR)/unit-spmul-cs
+SPMUL_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_phasor_if.sv \
+	rtl/if/lip_pass_if.sv -f rtl/common/files.f -f rtl/spmul/files.f \
+	dv/unit/spmul/tb_spmul.sv dv/unit/spmul/spmul_dpi.c dv/model/lip_fp.c
 
-.PHONY: test-spmul
+.PHONY: test-spmul test-spmul-rd test-spmul-cs
 UNIT_TESTS += test-spmul
 
-test-spmul:
+test-spmul: test-spmul-rd test-spmul-cs
+
+test-spmul-rd:
 	@mkdir -p $(SPMUL_BUILD)
 	$(VERILATOR) $(VFLAGS_SIM) -Mdir $(SPMUL_BUILD) --top-module tb_spmul -o tb_spmul \
-		-CFLAGS -I$(ROOT)/dv/model \
-		rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_phasor_if.sv rtl/if/lip_pass_if.sv \
-		-f rtl/common/files.f -f rtl/spmul/files.f dv/unit/spmul/tb_spmul.sv \
-		dv/unit/spmul/spmul_dpi.c dv/model/lip_fp.c > $(SPMUL_BUILD)/build.log
+		-CFLAGS -I$(ROOT)/dv/model +incdir+dv/unit/spmul \
+		$(SPMUL_SOURCES) > $(SPMUL_BUILD)/build.log
 	$(SPMUL_BUILD)/tb_spmul $(SIM_ARGS)
+
+test-spmul-cs:
+	@mkdir -p $(SPMUL_CS_BUILD)
+	$(VERILATOR) $(VFLAGS_SIM) -Mdir $(SPMUL_CS_BUILD) --top-module tb_spmul -o tb_spmul \
+		-GBUILD=1 -CFLAGS -I$(ROOT)/dv/model +incdir+dv/unit/spmul \
+		$(SPMUL_SOURCES) > $(SPMUL_CS_BUILD)/build.log
+	$(SPMUL_CS_BUILD)/tb_spmul $(SIM_ARGS)
