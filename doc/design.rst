@@ -116,6 +116,34 @@ pass C has the same order.
 as the data, with the window table index of each beat's bin, and ``lip_spmul``
 joins the two streams beat by beat.
 
+In the CS build ``lip_phgen`` has three more ``lip_phasor_if`` ports, one
+for each multiply of pass S2, and ``lip_spmul`` joins each with its own data
+stream. Each carries one phasor per sample in lane 0, N_r per Doppler bin and
+bins 0 to N_p - 1 in order, with ``last`` on the final sample of a bin and the
+low bits of the bin in ``tag``. The Φ2 stream gives the range window entry of
+each FFT bin in ``win_idx``, and the Φ3 stream the azimuth window entry of the
+Doppler bin. The three streams run independently, and a queue of six bins'
+seeds for each lets the geometry engines work ahead of the slowest one.
+
+.. list-table:: Pass S2 phasor streams
+   :header-rows: 1
+
+   * - ``lip_phgen`` port
+     - ``lip_spmul`` join
+     - ``win_idx``
+   * - ``phasor1`` (Φ1, range samples)
+     - ``in`` to ``out``
+     - 0
+   * - ``phasor2`` (Φ2, FFT bins in natural order)
+     - ``in2`` to ``out2``
+     - (m + N_r/2) mod N_r
+   * - ``phasor3`` (Φ3, range cells)
+     - ``in3`` to ``out3``
+     - the bin's azimuth window entry
+
+Pass S2 in ``lip_spmul`` ends when all three outputs have passed their last
+beat, and in ``lip_phgen`` when all three phasor streams have.
+
 Memory sources
 --------------
 

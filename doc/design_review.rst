@@ -73,14 +73,16 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - critical
      - All recurrence state carries 64 fraction bits and is truncated to 32
        only at the sincos input.
-     - ``test-phgen`` (16,384-cell line), ``test-top-chain``
+     - ``test-phgen`` (16,384-cell line in passes C and S2),
+       ``test-top-chain``
    * - DR8
      - The CS range phase runs over FFT bins in natural order, so one
        recurrence gives the upper half of the bins positive frequencies and
        splits every target.
      - major
      - The recurrence restarts at bin N_r/2 from seeds for -fs/2.
-     - not built yet (CS build)
+     - ``test-phgen`` in the CS build checks every Φ2 phasor against the
+       closed form; the CS point-target test is not built yet
    * - DR9
      - CS ingest with one strobed beat per two samples uses every AW and W
        slot at the digitizers' peak rate.
@@ -93,7 +95,8 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - major
      - Window tables are indexed relative to the centroid by the geometry
        engine.
-     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number)
+     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number, in
+       passes C and S2), ``test-spmul`` (S2 windows at any entry)
    * - DR11
      - The FFT output buffer on a one-port memory runs at two thirds of a
        sample per cycle in bit-reversed order.

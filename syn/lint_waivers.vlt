@@ -26,3 +26,7 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/lip_job_if.sv" -match "*abort*"
 
 // The count bound is trivially true for depths that fill the counter width.
 lint_off -rule CMPCONST -file "*rtl/common/lip_fifo_chk.sv"
+
+// The CS build has no spectrum store in lip_spmul (its windows live in
+// lip_spmul_cs), so the store port signals of the RD datapath go unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/spmul/lip_spmul.sv" -match "*ram_*"

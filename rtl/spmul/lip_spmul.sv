@@ -172,17 +172,22 @@ module lip_spmul
     end
   end
 
-  lip_ram_sp #(
-      .WIDTH(CPLX_W),
-      .DEPTH(DEPTH)
-  ) u_store (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(store_rdata)
-  );
+  // The CS build keeps its windows in lip_spmul_cs and has no spectrum here
+  if (BUILD == BUILD_RD) begin : g_store
+    lip_ram_sp #(
+        .WIDTH(CPLX_W),
+        .DEPTH(DEPTH)
+    ) u_store (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(store_rdata)
+    );
+  end else begin : g_no_store
+    assign store_rdata = '0;
+  end
 
   // Pipeline registers
   always_ff @(posedge clk) begin

@@ -47,6 +47,10 @@ is `sw/lip_regs.h`.
   within 1 ulp, or a loaded replica, times a firmware window. Per-bin geometry
   engine (Doppler centroid with ambiguity number, 1 - D formed as x/(1 + D))
   and the range-dependent azimuth matched filter in pass C.
+- CS build units: the chirp scaling, range compression and residual phases
+  of pass S2 from the firmware's scalar geometry (exact 64-bit recurrences,
+  Φ2 restarting at bin N_r/2), two window tables in the spectrum store from
+  pass T, and three S2 multiply lanes at one sample per cycle each.
 - Corner turn with a four-line write-combining buffer and at least 128 reads
   in flight, and in-place passes B and C.
 - SLC output with the azimuth trim window set by `AZ_START`.
@@ -98,6 +102,9 @@ simulation speeds are low.
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
+| `test-phgen-cs` | pass S2 phasors against the specification's closed forms, five geometries | every phasor bit-exact | |
+| `test-phgen-cs` | pass S2 phasors per cycle on each phase, N_r = 256, back-to-back bins | 1.0000 | 1 |
+| `test-spmul-cs` | pass S2 samples per cycle on each lane, back-to-back lines | 1.000 | 1 |
 | top tests | simulation speed | 22,000 to 37,000 cycles per second | |
 
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
@@ -130,6 +137,15 @@ is waived as equivalent after reset, with the reason in
 
 - The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
   with an error. The design-review cases DR8, DR9 and R2 belong to it.
+  `lip_phgen` and `lip_spmul` have their CS parts, tested as units with
+  `-GBUILD=1` (`test-phgen-cs`, `test-spmul-cs`), but `lip_route` has no S2
+  ports, so `lip_top` holds the S2 streams of `lip_spmul` idle.
+- The CS geometry engine (`lip_phgen_cs_geo`) has not been synthesized. Its
+  signed steps add and negate values of up to 150 bits in one cycle, and its
+  shared 150-bit multiplier splits the final add into 75-bit halves, both
+  beyond the one 64-bit add per stage of the timing budget.
+- In the CS build `lip_phgen` still contains its pass R and pass C logic and
+  `lip_spmul` its pass A and C pipeline, which that build never runs.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
