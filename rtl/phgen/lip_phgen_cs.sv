@@ -1,6 +1,6 @@
-// Chirp scaling phases of pass S2. Two geometry engines take alternate
-// Doppler bin_count and hand their seeds, in bin order, to one small FIFO per
-// phase. The Φ1, Φ2 and Φ3 lanes then run on their own, because each follows
+// Chirp scaling phases of pass S2. Three geometry engines take Doppler bins
+// in turn and hand their seeds, in bin order, to one small FIFO per phase.
+// The Φ1, Φ2 and Φ3 lanes then run on their own, because each follows
 // its own point of the S2 chain (before FFT0, between the FFTs, after FFT1).
 module lip_phgen_cs
   import lip_pkg::*;
@@ -15,7 +15,8 @@ module lip_phgen_cs
            lip_phasor_if.src phasor3
 );
 
-  localparam int ENGINES = 2;
+  localparam int ENGINES = 3;
+  localparam int ENGINE_W = $clog2(ENGINES);
   localparam int PHASES = 3;
   localparam int SEED_DEPTH = 6;
   localparam int GEO_USED = 21;
@@ -65,9 +66,11 @@ module lip_phgen_cs
     end
   end
 
-  // Engines, even bin_count on engine 0 and odd bin_count on engine 1
+  // Engines, bin k on engine k mod 3
   count_t issue_bin;
   count_t collect_bin;
+  logic [ENGINE_W-1:0] issue_engine;
+  logic [ENGINE_W-1:0] collect_engine;
   logic [ENGINES-1:0] running;
   logic [ENGINES-1:0] slot_full;
   logic [ENGINES-1:0] engine_start;
@@ -86,8 +89,8 @@ module lip_phgen_cs
   assign engine_rst_n = rst_n && run;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    assign engine_start[engine] = run && issue_bin != bin_count && issue_bin[0] == 1'(engine) &&
-        !running[engine] && !slot_full[engine];
+    assign engine_start[engine] = run && issue_bin != bin_count &&
+        issue_engine == ENGINE_W'(engine) && !running[engine] && !slot_full[engine];
 
     lip_phgen_cs_geo u_geo (
         .clk      (clk),
@@ -114,13 +117,15 @@ module lip_phgen_cs
     );
   end
 
-  assign push = run && collect_bin != bin_count && slot_full[collect_bin[0]] && &seed_in_ready;
-  assign push_seeds = slot_seeds[collect_bin[0]];
+  assign push = run && collect_bin != bin_count && slot_full[collect_engine] && &seed_in_ready;
+  assign push_seeds = slot_seeds[collect_engine];
 
   always_ff @(posedge clk) begin
     if (!engine_rst_n) begin
       issue_bin <= '0;
       collect_bin <= '0;
+      issue_engine <= '0;
+      collect_engine <= '0;
       running <= '0;
       slot_full <= '0;
     end else begin
@@ -131,10 +136,14 @@ module lip_phgen_cs
           slot_full[engine] <= 1'b1;
         end
       end
-      if (|engine_start) issue_bin <= issue_bin + 1'b1;
+      if (|engine_start) begin
+        issue_bin <= issue_bin + 1'b1;
+        issue_engine <= (issue_engine == ENGINE_W'(ENGINES - 1)) ? '0 : issue_engine + 1'b1;
+      end
       if (push) begin
-        slot_full[collect_bin[0]] <= 1'b0;
+        slot_full[collect_engine] <= 1'b0;
         collect_bin <= collect_bin + 1'b1;
+        collect_engine <= (collect_engine == ENGINE_W'(ENGINES - 1)) ? '0 : collect_engine + 1'b1;
       end
     end
   end

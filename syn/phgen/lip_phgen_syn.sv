@@ -38,6 +38,9 @@ module lip_phgen_syn
   lip_stream_if #(.LANES(1)) chirp_if ();
   lip_phasor_if phasor_if ();
   lip_shift_if shift_if ();
+  lip_phasor_if cs_phasor1 ();
+  lip_phasor_if cs_phasor2 ();
+  lip_phasor_if cs_phasor3 ();
 
   assign pass_if.ctl = pass_ctl;
 
@@ -78,7 +81,15 @@ module lip_phgen_syn
       .table_in(table_if),
       .chirp   (chirp_if),
       .phasor  (phasor_if),
-      .shift   (shift_if)
+      .shift   (shift_if),
+      .phasor1 (cs_phasor1),
+      .phasor2 (cs_phasor2),
+      .phasor3 (cs_phasor3)
   );
+
+  // The RD build leaves the chirp scaling phasor ports idle
+  assign cs_phasor1.ready = 1'b0;
+  assign cs_phasor2.ready = 1'b0;
+  assign cs_phasor3.ready = 1'b0;
 
 endmodule

@@ -79,7 +79,9 @@
     if (!rst_n) begin
       cs_take <= '0;
     end else begin
-      for (int lane = 0; lane < 3; lane++) cs_take[lane] <= $urandom_range(0, 99) < cs_ready_pct[lane];
+      for (int lane = 0; lane < 3; lane++) begin
+        cs_take[lane] <= $urandom_range(0, 99) < cs_ready_pct[lane];
+      end
     end
   end
 

@@ -49,6 +49,9 @@ module lip_phgen_pnr
   lip_stream_if #(.LANES(1)) chirp ();
   lip_phasor_if phasor ();
   lip_shift_if shift ();
+  lip_phasor_if cs_phasor1 ();
+  lip_phasor_if cs_phasor2 ();
+  lip_phasor_if cs_phasor3 ();
 
   assign pass.ctl = pass_ctl;
 
@@ -89,7 +92,15 @@ module lip_phgen_pnr
       .table_in(table_in),
       .chirp(chirp),
       .phasor(phasor),
-      .shift(shift)
+      .shift(shift),
+      .phasor1(cs_phasor1),
+      .phasor2(cs_phasor2),
+      .phasor3(cs_phasor3)
   );
+
+  // The RD build leaves the chirp scaling phasor ports idle
+  assign cs_phasor1.ready = 1'b0;
+  assign cs_phasor2.ready = 1'b0;
+  assign cs_phasor3.ready = 1'b0;
 
 endmodule

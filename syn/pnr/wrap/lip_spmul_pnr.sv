@@ -41,6 +41,13 @@ module lip_spmul_pnr
   lip_stream_if #(.LANES(2)) in ();
   lip_stream_if #(.LANES(2)) out ();
   lip_phasor_if phasor ();
+  lip_stream_if #(.LANES(1)) cs_in2 ();
+  lip_stream_if #(.LANES(1)) cs_out2 ();
+  lip_stream_if #(.LANES(1)) cs_in3 ();
+  lip_stream_if #(.LANES(1)) cs_out3 ();
+  lip_phasor_if cs_phasor1 ();
+  lip_phasor_if cs_phasor2 ();
+  lip_phasor_if cs_phasor3 ();
 
   assign pass.ctl = pass_ctl;
 
@@ -74,7 +81,43 @@ module lip_spmul_pnr
       .busy(busy),
       .in(in),
       .out(out),
-      .phasor(phasor)
+      .phasor(phasor),
+      .in2(cs_in2),
+      .out2(cs_out2),
+      .in3(cs_in3),
+      .out3(cs_out3),
+      .phasor1(cs_phasor1),
+      .phasor2(cs_phasor2),
+      .phasor3(cs_phasor3)
   );
+
+  // The RD build leaves the chirp scaling ports idle
+  assign cs_in2.valid = 1'b0;
+  assign cs_in2.data = '0;
+  assign cs_in2.last = 1'b0;
+  assign cs_in2.eop = 1'b0;
+  assign cs_in2.tag = '0;
+  assign cs_in3.valid = 1'b0;
+  assign cs_in3.data = '0;
+  assign cs_in3.last = 1'b0;
+  assign cs_in3.eop = 1'b0;
+  assign cs_in3.tag = '0;
+  assign cs_out2.ready = 1'b0;
+  assign cs_out3.ready = 1'b0;
+  assign cs_phasor1.valid = 1'b0;
+  assign cs_phasor1.phasor = '0;
+  assign cs_phasor1.win_idx = '0;
+  assign cs_phasor1.last = 1'b0;
+  assign cs_phasor1.tag = '0;
+  assign cs_phasor2.valid = 1'b0;
+  assign cs_phasor2.phasor = '0;
+  assign cs_phasor2.win_idx = '0;
+  assign cs_phasor2.last = 1'b0;
+  assign cs_phasor2.tag = '0;
+  assign cs_phasor3.valid = 1'b0;
+  assign cs_phasor3.phasor = '0;
+  assign cs_phasor3.win_idx = '0;
+  assign cs_phasor3.last = 1'b0;
+  assign cs_phasor3.tag = '0;
 
 endmodule
