@@ -385,7 +385,8 @@ module lip_top
   assign spmul_out3.ready = 1'b0;
 
   lip_phgen #(
-      .LOG2_N(LOG2_N)
+      .LOG2_N(LOG2_N),
+      .BUILD (BUILD)
   ) u_phgen (
       .clk(clk),
       .rst_n(rst_n),

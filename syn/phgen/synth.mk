@@ -10,7 +10,7 @@ PHGEN_SYN_LIBS := $(addprefix $(PHGEN_SYN_DIR)/lib/,$(notdir $(PHGEN_SYN_GZ:.gz=
 PHGEN_SYN_ENV = ROOT=$(ROOT) SYN_LOG2_N=$(PHGEN_SYN_LOG2_N) SYN_LIBS="$(PHGEN_SYN_LIBS)" \
 	SYN_MACRO_LIBS="$(PHGEN_SYN_LIB_DIR)/fakeram7_*.lib"
 
-.PHONY: synth-phgen
+.PHONY: synth-phgen synth-phgen-cs
 
 $(PHGEN_SYN_DIR)/lib/%.lib: $(PHGEN_SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
@@ -27,3 +27,13 @@ synth-phgen: $(PHGEN_SYN_LIBS)
 		echo "lip_$$unit: $$(grep -m1 'worst slack' $$dir/timing.txt) ps," \
 			"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"; \
 	done
+
+# One chirp scaling geometry engine of the CS build
+synth-phgen-cs: $(PHGEN_SYN_LIBS)
+	@dir=$(PHGEN_SYN_DIR)/cs-geo; mkdir -p $$dir; \
+	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_syn SYN_FLISTS=rtl/phgen/files.f \
+		yosys -q -l $$dir/yosys.log -c syn/phgen/synth.tcl || exit 1; \
+	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_syn \
+		sta -no_init -exit syn/phgen/sta.tcl > $$dir/timing.txt || exit 1; \
+	echo "lip_phgen_cs_geo: $$(grep -m1 'worst slack' $$dir/timing.txt) ps," \
+		"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"
