@@ -73,7 +73,7 @@ make lint && make -j4 test JOBS=2 && make elab && make mutants
 | `make test` | every unit test (`test-<unit>`), the model checks (`test-model`) and the top-level tests (`test-top-<name>`) |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
-| `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
+| `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
 | `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
 | `make formal-ct` | SymbiYosys bounded proof of the corner-turn pass invariant |
 
@@ -116,6 +116,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-fft` | `lip_fft`, LOG2_N = 10 | 212,421 | +1,134 ps |
 | `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 298,284 | +375.8 ps |
 | `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
+| `synth-phgen-cs` | `lip_phgen_cs_geo`, one CS geometry engine | 118,722 | +25.9 ps |
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
 | `synth-ctl` | `lip_ingest`, LOG2_N = 10 | 65,708 | +1,031.4 ps |
@@ -140,10 +141,11 @@ is waived as equivalent after reset, with the reason in
   `lip_phgen` and `lip_spmul` have their CS parts, tested as units with
   `-GBUILD=1` (`test-phgen-cs`, `test-spmul-cs`), but `lip_route` has no S2
   ports, so `lip_top` holds the S2 streams of `lip_spmul` idle.
-- The CS geometry engine (`lip_phgen_cs_geo`) has not been synthesized. Its
-  signed steps add and negate values of up to 150 bits in one cycle, and its
-  shared 150-bit multiplier splits the final add into 75-bit halves, both
-  beyond the one 64-bit add per stage of the timing budget.
+- The CS build has three geometry engines of about 119,000 cells each
+  (`synth-phgen-cs`), more than the whole RD phase generator, mostly for the
+  150-bit multiplier and its operand selection. The engine meets 3.0 ns on its
+  own with +25.9 ps, on a 64-bit seed add. `lip_phgen` and `lip_spmul` have
+  not been synthesized in the CS build as a whole.
 - In the CS build `lip_phgen` still contains its pass R and pass C logic and
   `lip_spmul` its pass A and C pipeline, which that build never runs.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
