@@ -123,7 +123,10 @@ bins 0 to N_p - 1 in order, with ``last`` on the final sample of a bin and the
 low bits of the bin in ``tag``. The Φ2 stream gives the range window entry of
 each FFT bin in ``win_idx``, and the Φ3 stream the azimuth window entry of the
 Doppler bin. The three streams run independently, and a queue of six bins'
-seeds for each lets the geometry engines work ahead of the slowest one.
+seeds for each lets the geometry engines work ahead of the slowest one. Three
+engines take the bins in turn, each with its own 150-bit multiplier, which
+keeps up with lines of 256 samples (``test-phgen-cs`` measures one phasor per
+cycle on every stream at N_r = 256).
 
 .. list-table:: Pass S2 phasor streams
    :header-rows: 1
