@@ -608,9 +608,9 @@ the magnitudes, which truncates P1 toward zero. 1 - D enters only through E and
 S, which the engine forms as x/(1 + D) and never by subtraction, and the same
 holds for 1 - D_ref in EREF.
 
-Firmware must keep |Y| at most 1/2 in every bin of the job, besides x below
-3/4. With |a| below 1/4, which the chirp length limit already implies, M is
-then below U/2. If firmware breaks the limit and M reaches U, the magnitude of
+Firmware must keep the magnitude of Y at most 1/2 in every bin of the job,
+besides x below 3/4. With the magnitude of a below 1/4, which the chirp length
+limit already implies, M is then below U/2. If firmware breaks the limit and M reaches U, the magnitude of
 P1 is 2^64 - 1, and if U is not positive the phases are not specified.
 
 Φ1 recurrence
