@@ -78,7 +78,7 @@
   always @(posedge clk) begin
     if (!rst_n) begin
       cs_take <= '0;
-    end else begin
+    end else if (BUILD == BUILD_CS) begin
       for (int lane = 0; lane < 3; lane++) begin
         cs_take[lane] <= $urandom_range(0, 99) < cs_ready_pct[lane];
       end

@@ -365,6 +365,34 @@ module tb_spmul #(
     drop_output = 1'b0;
   endtask
 
+  // Stop with the pipeline and the output FIFO full, so that a count left
+  // over from the stopped pass would block every later one
+  task automatic run_stop_full(int length);
+    int saved_ready = out_ready_pct;
+    drop_output = 1'b1;
+    out_ready_pct = 0;
+    start_pass(PASS_A);
+    for (int k = 0; k < length; k++) begin
+      send_beat(random_cplx(), random_cplx(), 1'b0, 1'b0, 8'h0);
+    end
+    repeat (3 * length) @(posedge clk);
+    if (in_bus.ready) begin
+      $display("ERROR: ", "input still ready with the output held for %0d cycles", 3 * length);
+      failed++;
+    end
+    source_flush = 1'b1;
+    stop_pass();
+    data_queue.delete();
+    repeat (4) @(posedge clk);
+    source_flush = 1'b0;
+    if (busy || out_bus.valid) begin
+      $display("ERROR: ", "busy or output valid after stop");
+      failed++;
+    end
+    out_ready_pct = saved_ready;
+    drop_output = 1'b0;
+  endtask
+
   task automatic check_drained();
     repeat (50) @(posedge clk);
     if (expected.size() != 0) begin
@@ -404,6 +432,11 @@ module tb_spmul #(
     check_drained();
 
     run_stop_mid_pass(512);
+    run_pass_r(512);
+    run_pass_a(512, 2);
+    check_drained();
+
+    run_stop_full(256);
     run_pass_r(512);
     run_pass_a(512, 2);
     check_drained();

@@ -94,7 +94,7 @@
     if (!rst_n) begin
       out2_bus.ready <= 1'b0;
       out3_bus.ready <= 1'b0;
-    end else begin
+    end else if (BUILD == BUILD_CS) begin
       out2_bus.ready <= $urandom_range(0, 99) < out_ready_pct;
       out3_bus.ready <= $urandom_range(0, 99) < out_ready_pct;
       if (out2_bus.valid && out2_bus.ready && !drop_output)
