@@ -3,8 +3,9 @@
 // replica), then pads the line with zeros to N_r. In pass C four geometry
 // engines prepare the next group of Doppler bins while the current group
 // streams, and two phase recurrences per beat feed two sincos lanes in the
-// data's group order. Beats enter the pipeline only with room in the FIFO.
-// The CS build adds the pass S2 phases of lip_phgen_cs on their own ports.
+// data's group order, while lip_phgen_shift sends each line's RCMC shift
+// ahead of it. Beats enter the pipeline only with room in the FIFO. The CS
+// build adds the pass S2 phases of lip_phgen_cs on their own ports.
 module lip_phgen
   import lip_pkg::*;
 #(

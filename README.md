@@ -17,7 +17,8 @@ over one AXI4 port, and firmware drives it through APB registers.
                              │          ▼  │     │
                              │       lip_route ──┼── lip_fft x2
                              │          │        ├── lip_spmul
-                             │          │        └── lip_phgen
+                             │          │        ├── lip_phgen
+                             │          │        └── lip_rcmc (RD)
                              ├── lip_out ◄┘
                              └── lip_dce ◄── raw tap of lip_ct
 ```
@@ -47,6 +48,10 @@ is `sw/lip_regs.h`.
   within 1 ulp, or a loaded replica, times a firmware window. Per-bin geometry
   engine (Doppler centroid with ambiguity number, 1 - D formed as x/(1 + D))
   and the range-dependent azimuth matched filter in pass C.
+- Range cell migration correction in pass C of the RD build: 8-tap, 64-phase
+  interpolation along range at two samples per cycle on four interleaved
+  lines, with the per-line shift from the geometry engines, shifts up to 64
+  cells and saturation reported in job status.
 - CS build units: the chirp scaling, range compression and residual phases
   of pass S2 from the firmware's scalar geometry (exact 64-bit recurrences,
   Φ2 restarting at bin N_r/2), two window tables in the spectrum store from
@@ -102,6 +107,7 @@ simulation speeds are low.
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
+| `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited for a shift word, phasor beats per cycle | 0, 16,384 beats in 16,399 cycles | |
 | `test-phgen-cs` | pass S2 phasors against the specification's closed forms, five geometries | every phasor bit-exact | |
 | `test-phgen-cs` | pass S2 phasors per cycle on each phase, N_r = 256, back-to-back bins | 1.0000 | 1 |
 | `test-spmul-cs` | pass S2 samples per cycle on each lane, back-to-back lines | 1.000 | 1 |
@@ -114,7 +120,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | Target | Unit, size | Cells | Worst setup slack |
 | --- | --- | --- | --- |
 | `synth-fft` | `lip_fft`, LOG2_N = 10 | 212,421 | +1,134 ps |
-| `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 298,284 | +375.8 ps |
+| `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 306,958 | +370.6 ps |
 | `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
 | `synth-phgen-cs` | `lip_phgen_cs_geo`, one CS geometry engine | 118,722 | +25.9 ps |
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
@@ -148,10 +154,6 @@ is waived as equivalent after reset, with the reason in
   not been synthesized in the CS build as a whole.
 - In the CS build `lip_phgen` still contains its pass R and pass C logic and
   `lip_spmul` its pass A and C pipeline, which that build never runs.
-- `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
-  RCMC behind a switch, but the unit is not yet in the pass C chain and
-  `lip_phgen` has no port for the per-line shift. RD images are therefore
-  formed without range cell migration correction.
 - Detected power and multilook output formats are not built. SUBMIT rejects
   them with BAD_FORMAT.
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
