@@ -79,13 +79,16 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - ``test-phgen`` (16,384-cell line, shift words with 64 fraction
        bits), ``test-top-chain``, ``test-top-random2k`` and
        ``test-top-point2k`` (SQNR on 2,048 cells)
+     - ``test-phgen`` (16,384-cell line in passes C and S2, shift words
+       with 64 fraction bits), ``test-top-chain``
    * - DR8
      - The CS range phase runs over FFT bins in natural order, so one
        recurrence gives the upper half of the bins positive frequencies and
        splits every target.
      - major
      - The recurrence restarts at bin N_r/2 from seeds for -fs/2.
-     - not built yet (CS build)
+     - ``test-phgen`` in the CS build checks every Φ2 phasor against the
+       closed form; the CS point-target test is not built yet
    * - DR9
      - CS ingest with one strobed beat per two samples uses every AW and W
        slot at the digitizers' peak rate.
@@ -103,6 +106,8 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number),
        ``test-top-centroid-high`` and ``test-top-centroid-low`` (centroid set
        by UPDATE at the hold after pass A)
+     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number, in
+       passes C and S2), ``test-spmul`` (S2 windows at any entry)
    * - DR11
      - The FFT output buffer on a one-port memory runs at two thirds of a
        sample per cycle in bit-reversed order.

@@ -11,6 +11,7 @@ rtl/if/lip_evt_if.sv
 rtl/if/lip_axis_if.sv
 rtl/if/lip_apb_if.sv
 rtl/if/lip_raw_if.sv
+rtl/if/lip_shift_if.sv
 -f rtl/common/files.f
 -f rtl/axi/files.f
 -f rtl/csr/files.f

@@ -119,6 +119,9 @@ module lip_top
   lip_stream_if #(.LANES(2)) out_in ();
   lip_phasor_if phasor_bus ();
   lip_shift_if shift_bus ();
+  lip_phasor_if cs_phasor1 ();
+  lip_phasor_if cs_phasor2 ();
+  lip_phasor_if cs_phasor3 ();
 
   fft_cfg_t fft0_cfg;
   fft_cfg_t fft1_cfg;
@@ -354,7 +357,8 @@ module lip_top
   );
 
   lip_spmul #(
-      .LOG2_N(LOG2_N)
+      .LOG2_N(LOG2_N),
+      .BUILD (BUILD)
   ) u_spmul (
       .clk(clk),
       .rst_n(rst_n),
@@ -362,15 +366,19 @@ module lip_top
       .busy(pass_bus.busy[UNIT_SPMUL]),
       .in(spmul_in),
       .out(spmul_out),
+      .phasor(phasor_bus),
       .in2(spmul_in2),
       .out2(spmul_out2),
       .in3(spmul_in3),
       .out3(spmul_out3),
-      .phasor(phasor_bus)
+      .phasor1(cs_phasor1),
+      .phasor2(cs_phasor2),
+      .phasor3(cs_phasor3)
   );
 
   lip_phgen #(
-      .LOG2_N(LOG2_N)
+      .LOG2_N(LOG2_N),
+      .BUILD (BUILD)
   ) u_phgen (
       .clk(clk),
       .rst_n(rst_n),
@@ -379,7 +387,10 @@ module lip_top
       .table_in(phgen_table),
       .chirp(phgen_chirp),
       .phasor(phasor_bus),
-      .shift(shift_bus)
+      .shift(shift_bus),
+      .phasor1(cs_phasor1),
+      .phasor2(cs_phasor2),
+      .phasor3(cs_phasor3)
   );
 
   lip_dce #(

@@ -30,3 +30,7 @@ lint_off -rule CMPCONST -file "*rtl/common/lip_fifo_chk.sv"
 // Only the S1 mode of lip_dce reads the second raw lane, so the RD build
 // leaves it unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/lip_raw_if.sv" -match "*data_odd*"
+
+// The CS build has no spectrum store in lip_spmul (its windows live in
+// lip_spmul_cs), so the store port signals of the RD datapath go unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/spmul/lip_spmul.sv" -match "*ram_*"

@@ -1,5 +1,7 @@
 // Unit testbench of lip_spmul against the model's binary32 operators
-module tb_spmul;
+module tb_spmul #(
+    parameter int BUILD = 0
+);
   import lip_pkg::*;
 
   localparam int LOG2_N = 12;
@@ -25,39 +27,33 @@ module tb_spmul;
   lip_pass_if pass_bus ();
   lip_stream_if #(.LANES(2)) in_bus ();
   lip_stream_if #(.LANES(2)) out_bus ();
+  lip_phasor_if phasor_bus ();
   lip_stream_if #(.LANES(1)) in2_bus ();
   lip_stream_if #(.LANES(1)) out2_bus ();
   lip_stream_if #(.LANES(1)) in3_bus ();
   lip_stream_if #(.LANES(1)) out3_bus ();
-  lip_phasor_if phasor_bus ();
-
-  assign in2_bus.valid = 1'b0;
-  assign in2_bus.data = '0;
-  assign in2_bus.last = 1'b0;
-  assign in2_bus.eop = 1'b0;
-  assign in2_bus.tag = '0;
-  assign out2_bus.ready = 1'b1;
-  assign in3_bus.valid = 1'b0;
-  assign in3_bus.data = '0;
-  assign in3_bus.last = 1'b0;
-  assign in3_bus.eop = 1'b0;
-  assign in3_bus.tag = '0;
-  assign out3_bus.ready = 1'b1;
+  lip_phasor_if phasor1_bus ();
+  lip_phasor_if phasor2_bus ();
+  lip_phasor_if phasor3_bus ();
 
   lip_spmul #(
-      .LOG2_N(LOG2_N)
+      .LOG2_N(LOG2_N),
+      .BUILD (BUILD)
   ) dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .pass  (pass_bus),
-      .busy  (busy),
-      .in    (in_bus),
-      .out   (out_bus),
-      .in2   (in2_bus),
-      .out2  (out2_bus),
-      .in3   (in3_bus),
-      .out3  (out3_bus),
-      .phasor(phasor_bus)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pass   (pass_bus),
+      .busy   (busy),
+      .in     (in_bus),
+      .out    (out_bus),
+      .phasor (phasor_bus),
+      .in2    (in2_bus),
+      .out2   (out2_bus),
+      .in3    (in3_bus),
+      .out3   (out3_bus),
+      .phasor1(phasor1_bus),
+      .phasor2(phasor2_bus),
+      .phasor3(phasor3_bus)
   );
 
   always #1 clk = ~clk;
@@ -150,8 +146,11 @@ module tb_spmul;
   drive_t data_queue  [$];
   drive_t phasor_queue[$];
 
+  // Upstream units drop their beats on a stop as well
+  bit source_flush = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || source_flush) begin
       in_bus.valid <= 1'b0;
       phasor_bus.valid <= 1'b0;
     end else begin
@@ -366,6 +365,34 @@ module tb_spmul;
     drop_output = 1'b0;
   endtask
 
+  // Stop with the pipeline and the output FIFO full, so that a count left
+  // over from the stopped pass would block every later one
+  task automatic run_stop_full(int length);
+    int saved_ready = out_ready_pct;
+    drop_output = 1'b1;
+    out_ready_pct = 0;
+    start_pass(PASS_A);
+    for (int k = 0; k < length; k++) begin
+      send_beat(random_cplx(), random_cplx(), 1'b0, 1'b0, 8'h0);
+    end
+    repeat (3 * length) @(posedge clk);
+    if (in_bus.ready) begin
+      $display("ERROR: ", "input still ready with the output held for %0d cycles", 3 * length);
+      failed++;
+    end
+    source_flush = 1'b1;
+    stop_pass();
+    data_queue.delete();
+    repeat (4) @(posedge clk);
+    source_flush = 1'b0;
+    if (busy || out_bus.valid) begin
+      $display("ERROR: ", "busy or output valid after stop");
+      failed++;
+    end
+    out_ready_pct = saved_ready;
+    drop_output = 1'b0;
+  endtask
+
   task automatic check_drained();
     repeat (50) @(posedge clk);
     if (expected.size() != 0) begin
@@ -375,10 +402,19 @@ module tb_spmul;
     end
   endtask
 
+`include "tb_spmul_cs.svh"
+
   initial begin
     pass_bus.ctl = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    if (BUILD == BUILD_CS) begin
+      run_cs();
+      $display("spmul: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "spmul test failed");
+      $finish;
+    end
 
     run_pass_r(N);
     run_pass_a(N, 2);
@@ -400,11 +436,23 @@ module tb_spmul;
     run_pass_a(512, 2);
     check_drained();
 
+    run_stop_full(256);
+    run_pass_r(512);
+    run_pass_a(512, 2);
+    check_drained();
+
     out_ready_pct = 100;
     in_valid_pct  = 100;
     run_pass_w(N);
     run_pass_c(64, 4, N);
     check_drained();
+
+    if (idle_violations != 0) begin
+      $display("ERROR: ", "CS ports active in the RD build in %0d cycles", idle_violations);
+      failed++;
+    end else begin
+      passed++;
+    end
 
     $display("spmul: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "spmul test failed");

@@ -52,6 +52,10 @@ is `sw/lip_regs.h`.
   interpolation along range at two samples per cycle on four interleaved
   lines, with the per-line shift from the geometry engines, shifts up to 64
   cells and saturation reported in job status.
+- CS build units: the chirp scaling, range compression and residual phases
+  of pass S2 from the firmware's scalar geometry (exact 64-bit recurrences,
+  Φ2 restarting at bin N_r/2), two window tables in the spectrum store from
+  pass T, and three S2 multiply lanes at one sample per cycle each.
 - Corner turn with a four-line write-combining buffer and at least 128 reads
   in flight, and in-place passes B and C.
 - SLC output with the azimuth trim window set by `AZ_START`.
@@ -84,7 +88,7 @@ make lint && make -j4 test JOBS=2 && make elab && make mutants
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net, in both builds |
 | `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
-| `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
+| `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
 | `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
 | `make formal-ct` | SymbiYosys bounded proof of the corner-turn pass invariant |
 
@@ -148,6 +152,10 @@ and one near the last valid range cell besides the measured one. The edge and
 saturation scenes raise the PRF to 1,500 and 2,000 Hz, and the centroid scenes
 use X band (0.031 m at 600 km, 1,500 Hz). Every top-level test prints the
 largest shift of its scene.
+| `test-phgen-cs` | pass S2 phasors against the specification's closed forms, five geometries | every phasor bit-exact | |
+| `test-phgen-cs` | pass S2 phasors per cycle on each phase, N_r = 256, back-to-back bins | 1.0000 | 1 |
+| `test-spmul-cs` | pass S2 samples per cycle on each lane, back-to-back lines | 1.000 | 1 |
+| top tests | simulation speed | 22,000 to 37,000 cycles per second | |
 
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
 placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
@@ -158,6 +166,7 @@ placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
 | `synth-fft` | `lip_fft`, LOG2_N = 10 | 212,421 | +1,134 ps |
 | `synth-phgen` | `lip_phgen`, LOG2_N = 10 | 306,958 | +370.6 ps |
 | `synth-phgen` | `lip_spmul`, LOG2_N = 10 | 59,203 | +1,084.3 ps |
+| `synth-phgen-cs` | `lip_phgen_cs_geo`, one CS geometry engine | 118,722 | +25.9 ps |
 | `synth-ctrcmc` | `lip_ct`, LOG2_N = 10 and 14 | 37,781 and 38,788 | +1,081.6 and +514.3 ps |
 | `synth-ct-cs` | `lip_ct` of the CS build, LOG2_N = 10 | 43,936 | +1,080.9 ps |
 | `synth-ctrcmc` | `lip_rcmc`, LOG2_N = 10 and 14 | 363,624 and 363,928 | +705.2 and +623.2 ps |
@@ -223,6 +232,16 @@ is waived as equivalent after reset, with the reason in
   `test-top-saturate`).
 - The centroid tests give UPDATE the centroid of the firmware's geometry,
   not one estimated from the DCE results of the same run.
+  `lip_phgen` and `lip_spmul` have their CS parts, tested as units with
+  `-GBUILD=1` (`test-phgen-cs`, `test-spmul-cs`), but `lip_route` has no S2
+  ports, so `lip_top` holds the S2 streams of `lip_spmul` idle.
+- The CS build has three geometry engines of about 119,000 cells each
+  (`synth-phgen-cs`), more than the whole RD phase generator, mostly for the
+  150-bit multiplier and its operand selection. The engine meets 3.0 ns on its
+  own with +25.9 ps, on a 64-bit seed add. `lip_phgen` and `lip_spmul` have
+  not been synthesized in the CS build as a whole.
+- In the CS build `lip_phgen` still contains its pass R and pass C logic and
+  `lip_spmul` its pass A and C pipeline, which that build never runs.
 - Detected power and multilook output formats are not built. SUBMIT rejects
   them with BAD_FORMAT.
 - `make pnr` has not completed a layout. The `lip_csr` run met timing after
