@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "lip_cs.h"
 #include "lip_fft.h"
 #include "lip_fp.h"
 #include "lip_phase.h"
@@ -295,6 +296,8 @@ int lip_job_staging_words(const struct lip_job *job, uint32_t address[],
     STAGE(0x13C, (uint32_t)job->dce_base);
     STAGE(0x140, (uint32_t)(job->dce_base >> 32));
     STAGE(0x144, job->out_scale);
+    STAGE(0x148, (uint32_t)job->aux_base);
+    STAGE(0x14C, (uint32_t)(job->aux_base >> 32));
     for (g = 0; g < LIP_GEO_WORDS; g++)
         STAGE(0x180 + 4 * (uint32_t)g, job->geo[g]);
 #undef STAGE
@@ -337,7 +340,8 @@ enum lip_reason lip_job_check(const struct lip_job *job,
         return LIP_RSN_BAD_FORMAT;
     if (!aligned(job->work_base) || !aligned(job->out_base) ||
         !aligned(job->rtable_base) || !aligned(job->atable_base) ||
-        !aligned(job->dce_base) || job->out_stride % 64 ||
+        !aligned(job->dce_base) || !aligned(job->aux_base) ||
+        job->out_stride % 64 ||
         job->out_stride < (np - job->aperture) * 8)
         return LIP_RSN_BAD_ALIGN;
     if ((uint32_t)(job->p0 - release_point) >= 0x80000000u)
@@ -372,6 +376,18 @@ int lip_model_init(struct lip_model *model, const struct lip_job *job,
     model->image_f64 = calloc((size_t)2 * cells * samples, sizeof(double));
     model->dce = calloc(2 * (lip_job_range_cells(job) / LIP_DCE_BLOCK),
                         sizeof(int64_t));
+    if (job->mode == LIP_MODE_CS) {
+        model->range_window = calloc(1u << LIP_LOG2_N_MAX, sizeof(uint32_t));
+        model->range_window_f64 =
+            calloc(1u << LIP_LOG2_N_MAX, sizeof(double));
+        model->aux_f64 = calloc((size_t)2 * lip_job_range_cells(job) * pulses,
+                                sizeof(double));
+        if (!model->range_window || !model->range_window_f64 ||
+            !model->aux_f64) {
+            lip_model_free(model);
+            return -1;
+        }
+    }
     if (!model->spectrum || !model->azimuth_window || !model->spectrum_f64 ||
         !model->azimuth_window_f64 || !model->work_f64 || !model->image_f64 ||
         !model->dce) {
@@ -390,6 +406,12 @@ void lip_model_free(struct lip_model *model)
     free(model->work_f64);
     free(model->image_f64);
     free(model->dce);
+    free(model->range_window);
+    free(model->range_window_f64);
+    free(model->aux_f64);
+    model->range_window = NULL;
+    model->range_window_f64 = NULL;
+    model->aux_f64 = NULL;
     model->spectrum = NULL;
     model->azimuth_window = NULL;
     model->spectrum_f64 = NULL;
@@ -787,11 +809,15 @@ int lip_model_run_pass(struct lip_model *model, enum lip_pass pass)
 {
     int result;
 
-    if (model->job.mode != LIP_MODE_RD) {
-        fprintf(stderr, "lip_model: the CS program is not modelled\n");
-        return -1;
-    }
     switch (pass) {
+    case LIP_PASS_T:
+    case LIP_PASS_S1:
+    case LIP_PASS_S2:
+        result = lip_cs_run_pass(model, pass);
+        break;
+    case LIP_PASS_S3:
+        result = pass_output(model);
+        break;
     case LIP_PASS_R:
         result = pass_reference(model);
         break;
@@ -853,14 +879,26 @@ int lip_model_pass_regions(const struct lip_model *model, enum lip_pass pass,
         regions[1].bytes = (uint64_t)lip_job_range_cells(job) /
                            LIP_DCE_BLOCK * 16;
         return 2;
+    case LIP_PASS_S1:
+        if (capacity < 2)
+            return -1;
+        regions[0].address = job->aux_base;
+        regions[0].bytes =
+            (uint64_t)lip_job_range_cells(job) * lip_job_pulses(job) * 8;
+        regions[1].address = job->dce_base;
+        regions[1].bytes = (uint64_t)lip_job_range_cells(job) /
+                           LIP_DCE_BLOCK * 16;
+        return 2;
     case LIP_PASS_B:
     case LIP_PASS_C:
+    case LIP_PASS_S2:
         if (capacity < 1)
             return -1;
         regions[0].address = job->work_base;
         regions[0].bytes = work_bytes;
         return 1;
     case LIP_PASS_D:
+    case LIP_PASS_S3:
         if ((int)cells > capacity)
             return -1;
         for (r = 0; r < cells; r++) {

@@ -178,10 +178,13 @@ struct lip_model {
     /* On-chip state, bit-true */
     uint32_t *spectrum;
     uint32_t *azimuth_window;
+    uint32_t *range_window;
 
     /* float64 path: valid cells by pulses, cell-major, interleaved complex */
     double *spectrum_f64;
     double *azimuth_window_f64;
+    double *range_window_f64;
+    double *aux_f64;
     double *work_f64;
     double *image_f64;
 

@@ -1,0 +1,603 @@
+/* Chirp-scaling build: ring layout, CS passes and their phases */
+#include "lip_cs.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lip_fft.h"
+#include "lip_fp.h"
+#include "lip_phase.h"
+
+#define TWO_PI 6.28318530717958647692528676656
+
+/* Memory words */
+
+static void get_words(const struct lip_memory *memory, uint64_t address,
+                      uint32_t *words, size_t count)
+{
+    uint8_t *bytes = malloc(count * 4);
+    size_t i;
+
+    memory->read(memory->context, address, bytes, count * 4);
+    for (i = 0; i < count; i++)
+        words[i] = (uint32_t)bytes[4 * i] |
+                   ((uint32_t)bytes[4 * i + 1] << 8) |
+                   ((uint32_t)bytes[4 * i + 2] << 16) |
+                   ((uint32_t)bytes[4 * i + 3] << 24);
+    free(bytes);
+}
+
+static void put_words(const struct lip_memory *memory, uint64_t address,
+                      const uint32_t *words, size_t count)
+{
+    uint8_t *bytes = malloc(count * 4);
+    size_t i;
+
+    for (i = 0; i < count; i++) {
+        bytes[4 * i] = (uint8_t)words[i];
+        bytes[4 * i + 1] = (uint8_t)(words[i] >> 8);
+        bytes[4 * i + 2] = (uint8_t)(words[i] >> 16);
+        bytes[4 * i + 3] = (uint8_t)(words[i] >> 24);
+    }
+    memory->write(memory->context, address, bytes, count * 4);
+    free(bytes);
+}
+
+/* Ring layout: 32-byte blocks of 2 cells by 4 slots, slot groups inner */
+
+uint64_t lip_cs_ring_address(const struct lip_channel *channel, uint32_t slot,
+                             unsigned cell)
+{
+    uint64_t groups = (1ull << channel->log2_slots) / 4;
+    uint64_t block = (uint64_t)(cell >> 1) * groups + (slot >> 2);
+
+    return channel->ring_base + block * 32 +
+           (2 * (slot & 3u) + (cell & 1u)) * 4;
+}
+
+void lip_cs_write_ring(const struct lip_channel *channel, uint32_t p0,
+                       unsigned pulses, const uint32_t *raw,
+                       const struct lip_memory *memory)
+{
+    unsigned cells = 1u << channel->log2_nr;
+    uint32_t slot_mask = (uint32_t)((1ull << channel->log2_slots) - 1);
+    unsigned p, r;
+
+    for (p = 0; p < pulses; p++) {
+        uint32_t count = p0 + p;
+        uint32_t slot = count & slot_mask;
+
+        for (r = 0; r < cells; r++)
+            lip_memory_write_word(memory,
+                                  lip_cs_ring_address(channel, slot, r),
+                                  raw[(size_t)p * cells + r]);
+        lip_memory_write_word(memory, channel->status_base + slot * 8ull,
+                              count);
+        lip_memory_write_word(memory, channel->status_base + slot * 8ull + 4,
+                              0);
+    }
+}
+
+/* CS ingest with the four-slot gather */
+
+void lip_cs_ingest_init(struct lip_cs_ingest *ingest,
+                        const struct lip_channel *channel)
+{
+    unsigned cells = 1u << channel->log2_nr;
+    int b;
+
+    memset(ingest, 0, sizeof *ingest);
+    lip_ingest_init(&ingest->base, channel);
+    for (b = 0; b < 4; b++)
+        ingest->cells[b] = calloc(cells, sizeof(uint32_t));
+}
+
+void lip_cs_ingest_free(struct lip_cs_ingest *ingest)
+{
+    int b;
+
+    for (b = 0; b < 4; b++) {
+        free(ingest->cells[b]);
+        ingest->cells[b] = NULL;
+    }
+}
+
+void lip_cs_ingest_flush(struct lip_cs_ingest *ingest,
+                         const struct lip_memory *memory)
+{
+    const struct lip_channel *channel = &ingest->base.channel;
+    uint32_t slot_mask = (uint32_t)((1ull << channel->log2_slots) - 1);
+    unsigned cells = 1u << channel->log2_nr;
+    unsigned b, r;
+
+    if (!ingest->pending)
+        return;
+    for (b = 0; b < 4; b++) {
+        uint32_t slot;
+
+        if (!(ingest->accepted_mask & (1u << b)))
+            continue;
+        slot = (ingest->counts[b]) & slot_mask;
+        for (r = 0; r < cells; r++)
+            lip_memory_write_word(memory,
+                                  lip_cs_ring_address(channel, slot, r),
+                                  ingest->cells[b][r]);
+    }
+
+    /* Status words follow the block writes of the group */
+    for (b = 0; b < 4; b++) {
+        uint32_t slot;
+
+        if (!(ingest->accepted_mask & (1u << b)))
+            continue;
+        slot = ingest->counts[b] & slot_mask;
+        lip_memory_write_word(memory, channel->status_base + slot * 8ull,
+                              ingest->counts[b]);
+        lip_memory_write_word(memory, channel->status_base + slot * 8ull + 4,
+                              ingest->flags[b]);
+    }
+    ingest->pending = 0;
+    ingest->accepted_mask = 0;
+}
+
+static int cs_slot_free(const struct lip_ingest *ingest, uint32_t count)
+{
+    uint32_t ahead = count - ingest->release_point;
+
+    return ahead < (1u << ingest->channel.log2_slots) || ahead >= 0x80000000u;
+}
+
+static int is_flush_count(uint32_t count, const uint32_t *flush_counts,
+                          int flush_count_number)
+{
+    int i;
+
+    for (i = 0; i < flush_count_number; i++)
+        if (flush_counts[i] == count)
+            return 1;
+    return 0;
+}
+
+/* One slot finished: gathered when accepted, then the group may close */
+static void gather_slot(struct lip_cs_ingest *ingest, uint32_t count,
+                        const uint32_t *cells, uint32_t flags,
+                        const uint32_t *flush_counts, int flush_count_number,
+                        const struct lip_memory *memory)
+{
+    struct lip_ingest *base = &ingest->base;
+    unsigned length = 1u << base->channel.log2_nr;
+    unsigned b = count & 3u;
+
+    if (ingest->pending && ingest->group != (count >> 2))
+        lip_cs_ingest_flush(ingest, memory);
+    ingest->pending = 1;
+    ingest->group = count >> 2;
+
+    if (cs_slot_free(base, count)) {
+        memcpy(ingest->cells[b], cells, length * sizeof *cells);
+        ingest->counts[b] = count;
+        ingest->flags[b] = flags;
+        ingest->accepted_mask |= 1u << b;
+        if (!(flags & LIP_SLOT_ZERO_FILLED))
+            base->stats.pulses++;
+    } else {
+        base->stats.overflows++;
+    }
+    base->stats.last_count = count;
+    base->stats.last_valid = 1;
+
+    if (b == 3 || is_flush_count(count, flush_counts, flush_count_number))
+        lip_cs_ingest_flush(ingest, memory);
+}
+
+void lip_cs_ingest_packet(struct lip_cs_ingest *ingest, uint32_t count,
+                          const uint32_t *samples, unsigned sample_count,
+                          const uint32_t *flush_counts, int flush_count_number,
+                          const struct lip_memory *memory)
+{
+    struct lip_ingest *base = &ingest->base;
+    unsigned length = 1u << base->channel.log2_nr;
+    uint32_t *cells = calloc(length, sizeof *cells);
+    uint32_t *zeros = calloc(length, sizeof *zeros);
+    uint32_t distance = count - base->expected;
+    uint32_t flags = 0;
+    unsigned kept = sample_count < length ? sample_count : length;
+    unsigned r;
+
+    /* Header outcome, as in the RD build */
+    if (base->synchronized && distance != 0) {
+        if (distance <= base->gap_limit) {
+            uint32_t missing;
+
+            base->stats.gap_events++;
+            base->stats.gap_pulses += distance;
+            base->stats.gap_first = base->expected;
+            for (missing = base->expected; missing != count; missing++)
+                gather_slot(ingest, missing, zeros, LIP_SLOT_ZERO_FILLED,
+                            flush_counts, flush_count_number, memory);
+        } else if (distance < 0x80000000u) {
+            base->stats.resyncs++;
+            lip_cs_ingest_flush(ingest, memory);
+        } else if ((uint32_t)(0u - distance) <= base->dup_window) {
+            base->stats.duplicates++;
+            free(cells);
+            free(zeros);
+            return;
+        } else {
+            base->stats.resyncs++;
+            lip_cs_ingest_flush(ingest, memory);
+        }
+    }
+    base->synchronized = 1;
+    base->expected = count + 1;
+
+    if (sample_count < length) {
+        flags |= LIP_SLOT_PADDED;
+        base->stats.short_pulses++;
+    } else if (sample_count > length) {
+        flags |= LIP_SLOT_TRUNCATED;
+        base->stats.long_pulses++;
+    }
+    memcpy(cells, samples, kept * sizeof *cells);
+
+    if (cs_slot_free(base, count)) {
+        for (r = 0; r < kept; r++) {
+            int64_t in_phase = (int16_t)(samples[r] & 0xFFFFu);
+            int64_t quadrature = (int16_t)(samples[r] >> 16);
+
+            base->stats.sum_i += in_phase;
+            base->stats.sum_q += quadrature;
+            base->stats.power +=
+                (uint64_t)(in_phase * in_phase + quadrature * quadrature);
+        }
+        base->stats.samples += kept;
+    }
+    gather_slot(ingest, count, cells, flags, flush_counts, flush_count_number,
+                memory);
+    free(cells);
+    free(zeros);
+}
+
+/* Phase seeds */
+
+static uint64_t geo_pair(const struct lip_job *job, int word)
+{
+    return (uint64_t)job->geo[word] | ((uint64_t)job->geo[word + 1] << 32);
+}
+
+/* Fraction of a value as Q0.64, two's complement for negative values */
+static uint64_t fraction64(long double value)
+{
+    long double fraction = value - floorl(value);
+    long double scaled = ldexpl(fraction, 64);
+
+    if (scaled >= ldexpl(1.0L, 64))
+        return 0;
+    return (uint64_t)scaled;
+}
+
+/* Seeds of v + b n + c n^2 over n = 0, 1, 2, ... */
+static void quadratic_seeds(long double v, long double b, long double c,
+                            struct lip_cs_recurrence *run)
+{
+    run->phase = fraction64(v);
+    run->step = fraction64(b + c);
+    run->accel = fraction64(2.0L * c);
+}
+
+uint64_t lip_cs_phase_at(const struct lip_cs_recurrence *run, uint64_t n)
+{
+    uint64_t triangle = n % 2 ? n * ((n - 1) / 2) : (n / 2) * (n - 1);
+
+    return run->phase + n * run->step + triangle * run->accel;
+}
+
+void lip_cs_bin_seeds(const struct lip_job *job, unsigned bin,
+                      struct lip_cs_bin *seeds)
+{
+    struct lip_bin_geometry geometry;
+    long double two64 = ldexpl(1.0L, 64);
+    long double a = ldexpl((long double)(int64_t)geo_pair(job, 0), -64);
+    long double phase1 = ldexpl((long double)geo_pair(job, 7), -32);
+    long double cell0 = ldexpl((long double)geo_pair(job, 9), -32);
+    long double reference =
+        ldexpl((long double)geo_pair(job, LIP_GEO_REF_CELL), -32);
+    long double half_chirp = 0.5L * job->chirp_length;
+    long double n = (long double)lip_job_range_cells(job);
+    long double x, d, e, s, chirp_m, q, c1, c3, offset, a2;
+
+    lip_phase_bin(job, bin, &geometry);
+    seeds->window_index = geometry.window_index;
+    seeds->frequency = geometry.frequency;
+    x = (long double)geometry.x / two64;
+    d = geometry.d_high ? 1.0L : (long double)geometry.d_low / two64;
+    e = (long double)geometry.e / two64;
+    s = (long double)geometry.s / two64;
+
+    /* Modified chirp rate at the reference range, cycles per sample^2 */
+    chirp_m = 1.0L / (1.0L / a - 2.0L * reference * x / (phase1 * d * d * d));
+
+    /* Phi1: scaling about the reference migration */
+    q = reference * (1.0L + s) - cell0 + half_chirp;
+    c1 = chirp_m * s;
+    quadratic_seeds(c1 * q * q, -2.0L * c1 * q, c1, &seeds->phi1);
+
+    /* Phi2: range compression, bulk RCMC and the chirp-centre shift */
+    a2 = d / (4.0L * chirp_m);
+    offset = reference * s + half_chirp;
+    quadratic_seeds(0.0L, offset / n, a2 / (n * n), &seeds->phi2[0]);
+    quadratic_seeds(a2 / 4.0L - offset / 2.0L, (offset - a2) / n,
+                    a2 / (n * n), &seeds->phi2[1]);
+
+    /* Phi3: azimuth filter F0 + r F1 less the residual of the scaling */
+    c3 = chirp_m * e * (1.0L + s) * (1.0L + s);
+    {
+        long double start = cell0 - reference;
+        struct lip_cs_recurrence residual;
+
+        quadratic_seeds(-c3 * start * start, -2.0L * c3 * start, -c3,
+                        &residual);
+        seeds->phi3.phase = geometry.f0 + residual.phase;
+        seeds->phi3.step = geometry.f1 + residual.step;
+        seeds->phi3.accel = residual.accel;
+    }
+}
+
+/* Model state of the CS passes */
+
+static void phasor_f64(uint64_t phase, double result[2])
+{
+    double angle = TWO_PI * ldexp((double)(phase >> 11), -53);
+
+    result[0] = cos(angle);
+    result[1] = sin(angle);
+}
+
+static void multiply_f64(double *x, const double w[2])
+{
+    double a = x[0], b = x[1];
+
+    x[0] = a * w[0] - b * w[1];
+    x[1] = a * w[1] + b * w[0];
+}
+
+uint64_t lip_cs_aux_address(const struct lip_job *job, unsigned bin,
+                            unsigned cell)
+{
+    return job->aux_base +
+           ((uint64_t)bin * lip_job_range_cells(job) + cell) * 8;
+}
+
+/* Pass T: both window tables into the spectrum store */
+static int pass_tables(struct lip_model *model)
+{
+    const struct lip_job *job = &model->job;
+    unsigned cells = lip_job_range_cells(job);
+    unsigned pulses = lip_job_pulses(job);
+    unsigned i;
+
+    get_words(model->memory, job->rtable_base, model->range_window, cells);
+    get_words(model->memory, job->atable_base, model->azimuth_window, pulses);
+    for (i = 0; i < cells; i++)
+        model->range_window_f64[i] = lip_fp_to_double(model->range_window[i]);
+    for (i = 0; i < pulses; i++)
+        model->azimuth_window_f64[i] =
+            lip_fp_to_double(model->azimuth_window[i]);
+    return 0;
+}
+
+/* Pass S1: azimuth FFT of the raw lines into the aux buffer */
+static int pass_raw_azimuth(struct lip_model *model)
+{
+    const struct lip_job *job = &model->job;
+    const struct lip_channel *channel = &model->channel;
+    unsigned cells = lip_job_range_cells(job);
+    unsigned pulses = lip_job_pulses(job);
+    unsigned blocks = cells / LIP_DCE_BLOCK;
+    uint32_t slot_mask = (uint32_t)((1ull << channel->log2_slots) - 1);
+    uint32_t *raw = malloc((size_t)cells * pulses * sizeof *raw);
+    uint32_t *line = malloc((size_t)2 * pulses * sizeof *line);
+    uint32_t *aux = malloc((size_t)2 * cells * pulses * sizeof *aux);
+    double *line_f64 = malloc((size_t)2 * pulses * sizeof *line_f64);
+    unsigned p, r, k;
+
+    memset(model->dce, 0, 2 * blocks * sizeof(int64_t));
+    model->status.slot_bad_count = 0;
+
+    /* Slot checks and the raw samples, pulse-major */
+    for (p = 0; p < pulses; p++) {
+        uint32_t count = job->p0 + p;
+        uint32_t slot = count & slot_mask;
+        uint64_t status = channel->status_base + (uint64_t)slot * 8;
+
+        if (lip_memory_read_word(model->memory, status) != count ||
+            lip_memory_read_word(model->memory, status + 4) != 0)
+            model->status.slot_bad_count++;
+        for (r = 0; r < cells; r++)
+            raw[(size_t)p * cells + r] = lip_memory_read_word(
+                model->memory, lip_cs_ring_address(channel, slot, r));
+    }
+
+    /* Lag-one correlation, exact in 64 bits whatever the order */
+    for (p = 1; p < pulses; p++)
+        for (r = 0; r < cells; r++) {
+            uint32_t now = raw[(size_t)p * cells + r];
+            uint32_t before = raw[(size_t)(p - 1) * cells + r];
+            int64_t i0 = (int16_t)(before & 0xFFFFu);
+            int64_t q0 = (int16_t)(before >> 16);
+            int64_t i1 = (int16_t)(now & 0xFFFFu);
+            int64_t q1 = (int16_t)(now >> 16);
+            uint64_t *sum = (uint64_t *)&model->dce[2 * (r / LIP_DCE_BLOCK)];
+
+            sum[0] += (uint64_t)(i1 * i0 + q1 * q0);
+            sum[1] += (uint64_t)(q1 * i0 - i1 * q0);
+        }
+
+    /* Azimuth line of every range cell */
+    for (r = 0; r < cells; r++) {
+        for (p = 0; p < pulses; p++) {
+            uint32_t word = raw[(size_t)p * cells + r];
+
+            lip_raw_to_complex(word, &line[2 * p]);
+            line_f64[2 * p] = (int16_t)(word & 0xFFFFu);
+            line_f64[2 * p + 1] = (int16_t)(word >> 16);
+        }
+        lip_fft_bt(job->log2_np, 0, line, line);
+        lip_fft_f64(job->log2_np, 0, line_f64, line_f64);
+        for (k = 0; k < pulses; k++) {
+            size_t at = (size_t)k * cells + r;
+
+            aux[2 * at] = line[2 * k];
+            aux[2 * at + 1] = line[2 * k + 1];
+            model->aux_f64[2 * at] = line_f64[2 * k];
+            model->aux_f64[2 * at + 1] = line_f64[2 * k + 1];
+        }
+    }
+    put_words(model->memory, job->aux_base, aux, (size_t)2 * cells * pulses);
+
+    for (k = 0; k < 2 * blocks; k++) {
+        uint64_t value = (uint64_t)model->dce[k];
+
+        lip_memory_write_word(model->memory, job->dce_base + 8 * k,
+                              (uint32_t)value);
+        lip_memory_write_word(model->memory, job->dce_base + 8 * k + 4,
+                              (uint32_t)(value >> 32));
+    }
+    free(raw);
+    free(line);
+    free(aux);
+    free(line_f64);
+    return 0;
+}
+
+/* Pass S2: chirp scaling, range compression and residual phase per bin */
+static int pass_scaling(struct lip_model *model)
+{
+    const struct lip_job *job = &model->job;
+    unsigned cells = lip_job_range_cells(job);
+    unsigned valid = lip_job_valid_cells(job);
+    unsigned pulses = lip_job_pulses(job);
+    uint32_t *line = malloc((size_t)2 * cells * sizeof *line);
+    uint32_t *work = malloc((size_t)2 * valid * pulses * sizeof *work);
+    uint32_t *strip = malloc((size_t)4 * pulses * sizeof *strip);
+    double *line_f64 = malloc((size_t)2 * cells * sizeof *line_f64);
+    unsigned bin, r, j, pair;
+
+    for (bin = 0; bin < pulses; bin++) {
+        struct lip_cs_bin seeds;
+        uint64_t phase, step;
+        uint32_t azimuth = 0;
+        double azimuth_f64;
+
+        lip_cs_bin_seeds(job, bin, &seeds);
+        azimuth = model->azimuth_window[seeds.window_index];
+        azimuth_f64 = model->azimuth_window_f64[seeds.window_index];
+        get_words(model->memory, lip_cs_aux_address(job, bin, 0), line,
+                  (size_t)2 * cells);
+        memcpy(line_f64, &model->aux_f64[(size_t)2 * bin * cells],
+               (size_t)2 * cells * sizeof *line_f64);
+
+        /* Phi1 over range cells */
+        phase = seeds.phi1.phase;
+        step = seeds.phi1.step;
+        for (r = 0; r < cells; r++) {
+            uint32_t p[2];
+            double ideal[2];
+
+            lip_sincos((uint32_t)(phase >> 32), p);
+            lip_cmul(&line[2 * r], p, &line[2 * r]);
+            phasor_f64(phase, ideal);
+            multiply_f64(&line_f64[2 * r], ideal);
+            phase += step;
+            step += seeds.phi1.accel;
+        }
+
+        lip_fft_bt(job->log2_nr, 0, line, line);
+        lip_fft_f64(job->log2_nr, 0, line_f64, line_f64);
+
+        /* Phi2 over FFT bins, restarted at N_r/2, times the range window */
+        for (j = 0; j < cells; j++) {
+            const struct lip_cs_recurrence *run =
+                &seeds.phi2[j >= cells / 2];
+            unsigned index = (j + cells / 2) & (cells - 1);
+            uint32_t p[2], q[2];
+            double ideal[2], weight = model->range_window_f64[index];
+
+            if (j == 0 || j == cells / 2) {
+                phase = run->phase;
+                step = run->step;
+            }
+            lip_sincos((uint32_t)(phase >> 32), p);
+            lip_cmul_real(p, model->range_window[index], q);
+            lip_cmul(&line[2 * j], q, &line[2 * j]);
+            phasor_f64(phase, ideal);
+            ideal[0] *= weight;
+            ideal[1] *= weight;
+            multiply_f64(&line_f64[2 * j], ideal);
+            phase += step;
+            step += run->accel;
+        }
+
+        lip_fft_bt(job->log2_nr, 1, line, line);
+        lip_fft_f64(job->log2_nr, 1, line_f64, line_f64);
+
+        /* Phi3 over the valid cells, times the azimuth window */
+        phase = seeds.phi3.phase;
+        step = seeds.phi3.step;
+        for (r = 0; r < valid; r++) {
+            uint32_t p[2], q[2];
+            double ideal[2];
+            double *target = &model->work_f64[2 * ((size_t)r * pulses + bin)];
+
+            lip_sincos((uint32_t)(phase >> 32), p);
+            lip_cmul_real(p, azimuth, q);
+            lip_cmul(&line[2 * r], q, &work[2 * ((size_t)r * pulses + bin)]);
+            phasor_f64(phase, ideal);
+            ideal[0] *= azimuth_f64;
+            ideal[1] *= azimuth_f64;
+            target[0] = line_f64[2 * r];
+            target[1] = line_f64[2 * r + 1];
+            multiply_f64(target, ideal);
+            phase += step;
+            step += seeds.phi3.accel;
+        }
+    }
+
+    /* Work buffer in the corner-turn layout, one cell pair at a time */
+    for (pair = 0; pair < valid / 2; pair++) {
+        const uint32_t *even = &work[(size_t)4 * pair * pulses];
+        const uint32_t *odd = &work[(size_t)2 * (2 * pair + 1) * pulses];
+        unsigned p;
+
+        for (p = 0; p < pulses; p++) {
+            strip[4 * p] = even[2 * p];
+            strip[4 * p + 1] = even[2 * p + 1];
+            strip[4 * p + 2] = odd[2 * p];
+            strip[4 * p + 3] = odd[2 * p + 1];
+        }
+        put_words(model->memory, lip_job_work_address(job, 2 * pair, 0),
+                  strip, (size_t)4 * pulses);
+    }
+    free(line);
+    free(work);
+    free(strip);
+    free(line_f64);
+    return 0;
+}
+
+int lip_cs_run_pass(struct lip_model *model, enum lip_pass pass)
+{
+    switch (pass) {
+    case LIP_PASS_T:
+        return pass_tables(model);
+    case LIP_PASS_S1:
+        return pass_raw_azimuth(model);
+    case LIP_PASS_S2:
+        return pass_scaling(model);
+    default:
+        fprintf(stderr, "lip_model: pass %d is not a CS pass\n", (int)pass);
+        return -1;
+    }
+}
