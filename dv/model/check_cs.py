@@ -63,7 +63,11 @@ class Geometry:
         self.phase0 = pair(info, 5) / 2.0**32
         self.phase1 = pair(info, 7) / 2.0**32
         self.cell0 = pair(info, 9) / 2.0**32
-        self.reference = pair(info, 11) / 2.0**32
+        self.eref = pair(info, 11) / 2.0**64
+        self.sref = pair(info, 13) / 2.0**64
+        self.reference = pair(info, 15) / 2.0**32
+        self.g = signed(pair(info, 17), 64) / 2.0**48
+        self.w = signed(pair(info, 19), 64) / 2.0**48
 
     def bin(self, k):
         """Doppler frequency in PRF and window entry of FFT bin k."""
@@ -74,21 +78,25 @@ class Geometry:
         return (self.ambiguity * self.pulses + low + index) / self.pulses, index
 
     def phases(self, k):
+        """Continuous form of the three phases, in cycles."""
         nu, index = self.bin(k)
         x = (self.beta * nu) ** 2
         d = np.sqrt(1.0 - x)
-        e = x / (1.0 + d)
-        s = e / d
-        rate_m = 1.0 / (1.0 / self.rate - 2.0 * self.reference * x / (self.phase1 * d**3))
-        r = np.arange(self.cells, dtype=float)
-        q = self.reference / d - self.cell0 + self.chirp / 2
-        phi1 = rate_m * s * (r - q) ** 2
-        u = np.fft.fftfreq(self.cells)
-        phi2 = d * u**2 / (4.0 * rate_m) + u * (self.reference * s + self.chirp / 2)
-        rv = np.arange(self.valid, dtype=float)
-        # split the large azimuth phase so that its fraction keeps precision
-        whole = (self.phase0 * d) % 1.0 + (rv * (self.phase1 * d)) % 1.0
-        phi3 = whole - rate_m * e / d**2 * (self.cell0 + rv - self.reference) ** 2
+        d_ref = 1.0 - self.eref
+        y = self.g * x / d**3
+        rate_m = self.rate / (1.0 - y)
+        alpha = d_ref / d - 1.0
+        n_ref = self.reference / d - self.cell0 + self.chirp / 2
+        r_0 = self.reference / d_ref - self.cell0
+        n = np.arange(self.cells, dtype=float)
+        phi1 = rate_m * alpha * (n - n_ref) ** 2
+        f = np.fft.fftfreq(self.cells)
+        phi2 = (self.w * (1.0 - y) * d / d_ref * f**2
+                + (self.reference * (1.0 / d - 1.0 / d_ref) + self.chirp / 2) * f)
+        r = np.arange(self.valid, dtype=float)
+        # the azimuth filter phase is large, so its fraction is taken in parts
+        azimuth = (self.phase0 * d * d_ref) % 1.0 + (r * (self.phase1 * d * d_ref)) % 1.0
+        phi3 = azimuth - rate_m * alpha * (d_ref / d) * (r - r_0) ** 2
         return index, phi1, phi2, phi3
 
 

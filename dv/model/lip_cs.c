@@ -260,31 +260,121 @@ void lip_cs_ingest_packet(struct lip_cs_ingest *ingest, uint32_t count,
     free(zeros);
 }
 
-/* Phase seeds */
+/* Phase seeds, the integer form of the arithmetic specification */
+
+typedef __int128 wide_t;
+typedef unsigned __int128 uwide_t;
 
 static uint64_t geo_pair(const struct lip_job *job, int word)
 {
     return (uint64_t)job->geo[word] | ((uint64_t)job->geo[word + 1] << 32);
 }
 
-/* Fraction of a value as Q0.64, two's complement for negative values */
-static uint64_t fraction64(long double value)
+/* floor(a * b / 2^shift) through a 256-bit product, result within 127 bits */
+static wide_t mul_shift(wide_t a, wide_t b, int shift)
 {
-    long double fraction = value - floorl(value);
-    long double scaled = ldexpl(fraction, 64);
+    int negative = (a < 0) != (b < 0);
+    uwide_t x = a < 0 ? (uwide_t)0 - (uwide_t)a : (uwide_t)a;
+    uwide_t y = b < 0 ? (uwide_t)0 - (uwide_t)b : (uwide_t)b;
+    uint64_t xs[2] = {(uint64_t)x, (uint64_t)(x >> 64)};
+    uint64_t ys[2] = {(uint64_t)y, (uint64_t)(y >> 64)};
+    uint64_t product[4] = {0, 0, 0, 0};
+    uwide_t quotient = 0;
+    int inexact = 0;
+    int i, j, bit;
 
-    if (scaled >= ldexpl(1.0L, 64))
-        return 0;
-    return (uint64_t)scaled;
+    for (i = 0; i < 2; i++) {
+        uint64_t carry = 0;
+
+        for (j = 0; j < 2; j++) {
+            uwide_t partial = (uwide_t)xs[i] * ys[j] + product[i + j] + carry;
+
+            product[i + j] = (uint64_t)partial;
+            carry = (uint64_t)(partial >> 64);
+        }
+        product[i + 2] += carry;
+    }
+
+    /* Shift right, remembering whether any one bit fell off */
+    for (bit = 0; bit < shift; bit++)
+        if ((product[bit / 64] >> (bit % 64)) & 1u)
+            inexact = 1;
+    for (bit = 255; bit >= shift; bit--)
+        quotient = (quotient << 1) |
+                   ((product[bit / 64] >> (bit % 64)) & 1u);
+    if (!negative)
+        return (wide_t)quotient;
+    return -(wide_t)quotient - inexact;
 }
 
-/* Seeds of v + b n + c n^2 over n = 0, 1, 2, ... */
-static void quadratic_seeds(long double v, long double b, long double c,
-                            struct lip_cs_recurrence *run)
+static uint64_t wrap64(wide_t value)
 {
-    run->phase = fraction64(v);
-    run->step = fraction64(b + c);
-    run->accel = fraction64(2.0L * c);
+    return (uint64_t)value;
+}
+
+void lip_cs_bin_values(const struct lip_job *job, unsigned bin,
+                       struct lip_cs_values *values)
+{
+    struct lip_bin_geometry geometry;
+    const wide_t one = (wide_t)1 << 64;
+    wide_t a = (int64_t)geo_pair(job, 0);
+    wide_t eref = geo_pair(job, LIP_GEO_CS_EREF);
+    wide_t sref = geo_pair(job, LIP_GEO_CS_SREF);
+    wide_t cellref = geo_pair(job, LIP_GEO_CS_CELLREF);
+    wide_t g = (int64_t)geo_pair(job, LIP_GEO_CS_G);
+    wide_t w = (int64_t)geo_pair(job, LIP_GEO_CS_W);
+    wide_t phase0 = geo_pair(job, 5);
+    wide_t phase1 = geo_pair(job, 7);
+    wide_t cell0 = geo_pair(job, 9);
+    wide_t chirp = job->chirp_length;
+    int log2_nr = job->log2_nr;
+    wide_t x, d, s, t, t2, t3, z, m_value, nr, r0, v1, v2, v3, dd;
+    uwide_t magnitude;
+
+    lip_phase_bin(job, bin, &geometry);
+    values->window_index = geometry.window_index;
+    values->frequency = geometry.frequency;
+    x = geometry.x;
+    d = ((wide_t)geometry.d_high << 64) | geometry.d_low;
+    s = geometry.s;
+
+    t = one + s;
+    t2 = mul_shift(t, t, 64);
+    t3 = mul_shift(t2, t, 64);
+    z = mul_shift(x, t3, 64);
+    values->y = mul_shift(g, z, 48);
+    values->u = one - values->y;
+    values->al = s - mul_shift(eref, t, 64);
+
+    /* The one division, on magnitudes, truncating toward zero */
+    m_value = mul_shift(a < 0 ? -a : a, values->al < 0 ? -values->al : values->al,
+                        64);
+    if (values->u <= 0 || m_value >= values->u)
+        magnitude = UINT64_MAX;
+    else
+        magnitude = ((uwide_t)m_value << 64) / (uwide_t)values->u;
+    values->p1 = (a < 0) != (values->al < 0) ? -(wide_t)magnitude
+                                              : (wide_t)magnitude;
+    if (a == 0 || values->al == 0)
+        values->p1 = (wide_t)magnitude;
+    values->p3 = values->p1 + mul_shift(values->p1, values->al, 64);
+
+    nr = mul_shift(cellref, t, 64) - cell0 + chirp * ((wide_t)1 << 31);
+    r0 = mul_shift(cellref, one + sref, 64) - cell0;
+    values->nr = nr;
+    values->r0 = r0;
+
+    v1 = mul_shift(w, values->u, 48);
+    v2 = mul_shift(v1, d, 64);
+    v3 = mul_shift(v2, one + sref, 64);
+    values->q = v3 >> (2 * log2_nr);
+    values->l = mul_shift(cellref, s - sref, 32 + log2_nr) +
+                chirp * ((wide_t)1 << (63 - log2_nr));
+
+    dd = d - mul_shift(d, eref, 64);
+    values->dd = dd;
+    values->f0 = wrap64(mul_shift(phase0, dd, 32));
+    values->f1 = wrap64(mul_shift(phase1, dd, 32));
 }
 
 uint64_t lip_cs_phase_at(const struct lip_cs_recurrence *run, uint64_t n)
@@ -297,52 +387,39 @@ uint64_t lip_cs_phase_at(const struct lip_cs_recurrence *run, uint64_t n)
 void lip_cs_bin_seeds(const struct lip_job *job, unsigned bin,
                       struct lip_cs_bin *seeds)
 {
-    struct lip_bin_geometry geometry;
-    long double two64 = ldexpl(1.0L, 64);
-    long double a = ldexpl((long double)(int64_t)geo_pair(job, 0), -64);
-    long double phase1 = ldexpl((long double)geo_pair(job, 7), -32);
-    long double cell0 = ldexpl((long double)geo_pair(job, 9), -32);
-    long double reference =
-        ldexpl((long double)geo_pair(job, LIP_GEO_REF_CELL), -32);
-    long double half_chirp = 0.5L * job->chirp_length;
-    long double n = (long double)lip_job_range_cells(job);
-    long double x, d, e, s, chirp_m, q, c1, c3, offset, a2;
+    struct lip_cs_values values;
+    int log2_nr = job->log2_nr;
+    uint64_t q, l;
+    wide_t c1, c0, h3, c31, c30;
 
-    lip_phase_bin(job, bin, &geometry);
-    seeds->window_index = geometry.window_index;
-    seeds->frequency = geometry.frequency;
-    x = (long double)geometry.x / two64;
-    d = geometry.d_high ? 1.0L : (long double)geometry.d_low / two64;
-    e = (long double)geometry.e / two64;
-    s = (long double)geometry.s / two64;
+    lip_cs_bin_values(job, bin, &values);
+    seeds->window_index = values.window_index;
+    seeds->frequency = values.frequency;
 
-    /* Modified chirp rate at the reference range, cycles per sample^2 */
-    chirp_m = 1.0L / (1.0L / a - 2.0L * reference * x / (phase1 * d * d * d));
+    /* Phi1 */
+    c1 = mul_shift(values.p1, -2 * values.nr, 32);
+    c0 = mul_shift(values.p1, mul_shift(values.nr, values.nr, 32), 32);
+    seeds->phi1.phase = wrap64(c0);
+    seeds->phi1.step = wrap64(c1 + values.p1);
+    seeds->phi1.accel = wrap64(2 * values.p1);
 
-    /* Phi1: scaling about the reference migration */
-    q = reference * (1.0L + s) - cell0 + half_chirp;
-    c1 = chirp_m * s;
-    quadratic_seeds(c1 * q * q, -2.0L * c1 * q, c1, &seeds->phi1);
+    /* Phi2, restarted at bin N_r/2 */
+    q = wrap64(values.q);
+    l = wrap64(values.l);
+    seeds->phi2[0].phase = 0;
+    seeds->phi2[0].step = q + l;
+    seeds->phi2[0].accel = 2 * q;
+    seeds->phi2[1].phase = (q << (2 * log2_nr - 2)) - (l << (log2_nr - 1));
+    seeds->phi2[1].step = q - (q << log2_nr) + l;
+    seeds->phi2[1].accel = 2 * q;
 
-    /* Phi2: range compression, bulk RCMC and the chirp-centre shift */
-    a2 = d / (4.0L * chirp_m);
-    offset = reference * s + half_chirp;
-    quadratic_seeds(0.0L, offset / n, a2 / (n * n), &seeds->phi2[0]);
-    quadratic_seeds(a2 / 4.0L - offset / 2.0L, (offset - a2) / n,
-                    a2 / (n * n), &seeds->phi2[1]);
-
-    /* Phi3: azimuth filter F0 + r F1 less the residual of the scaling */
-    c3 = chirp_m * e * (1.0L + s) * (1.0L + s);
-    {
-        long double start = cell0 - reference;
-        struct lip_cs_recurrence residual;
-
-        quadratic_seeds(-c3 * start * start, -2.0L * c3 * start, -c3,
-                        &residual);
-        seeds->phi3.phase = geometry.f0 + residual.phase;
-        seeds->phi3.step = geometry.f1 + residual.step;
-        seeds->phi3.accel = residual.accel;
-    }
+    /* Phi3 */
+    h3 = -values.p3;
+    c31 = mul_shift(h3, -2 * values.r0, 32);
+    c30 = mul_shift(h3, mul_shift(values.r0, values.r0, 32), 32);
+    seeds->phi3.phase = values.f0 + wrap64(c30);
+    seeds->phi3.step = values.f1 + wrap64(c31 + h3);
+    seeds->phi3.accel = wrap64(2 * h3);
 }
 
 /* Model state of the CS passes */

@@ -7,8 +7,14 @@
 #include "lip_ingest.h"
 #include "lip_model.h"
 
-/* Geometry word of the CS reference range R_ref / dr, Q32.32 */
-#define LIP_GEO_REF_CELL 11
+/* Geometry words of the CS build */
+enum lip_cs_geo_word {
+    LIP_GEO_CS_EREF = 11,
+    LIP_GEO_CS_SREF = 13,
+    LIP_GEO_CS_CELLREF = 15,
+    LIP_GEO_CS_G = 17,
+    LIP_GEO_CS_W = 19
+};
 
 /* Byte address of the raw sample of ring slot s, range cell r */
 uint64_t lip_cs_ring_address(const struct lip_channel *channel, uint32_t slot,
@@ -66,6 +72,27 @@ struct lip_cs_bin {
     struct lip_cs_recurrence phi2[2];
     struct lip_cs_recurrence phi3;
 };
+
+/* Per-bin integers of the engine, signed where the specification says so */
+struct lip_cs_values {
+    unsigned window_index;
+    int64_t frequency;
+    __int128 y;
+    __int128 u;
+    __int128 al;
+    __int128 p1;
+    __int128 p3;
+    __int128 nr;
+    __int128 r0;
+    __int128 q;
+    __int128 l;
+    __int128 dd;
+    uint64_t f0;
+    uint64_t f1;
+};
+
+void lip_cs_bin_values(const struct lip_job *job, unsigned bin,
+                       struct lip_cs_values *values);
 
 void lip_cs_bin_seeds(const struct lip_job *job, unsigned bin,
                       struct lip_cs_bin *seeds);

@@ -10,6 +10,7 @@
 #include "lip_geometry.h"
 #include "lip_measure.h"
 #include "lip_model.h"
+#include "lip_phase.h"
 #include "lip_scene.h"
 
 static int passed;
@@ -192,6 +193,96 @@ static void test_recurrence(void)
     check("recurrence closed form", bad == 0, bad);
 }
 
+/* Worked example of the arithmetic specification, bin 800 */
+
+static void set_pair(struct lip_job *job, int word, uint64_t value)
+{
+    job->geo[word] = (uint32_t)value;
+    job->geo[word + 1] = (uint32_t)(value >> 32);
+}
+
+static void check_u64(const char *name, uint64_t got, uint64_t expected)
+{
+    if (got == expected) {
+        passed++;
+        return;
+    }
+    failed++;
+    printf("FAIL %s: got 0x%016llX, expected 0x%016llX\n", name,
+           (unsigned long long)got, (unsigned long long)expected);
+}
+
+static void test_worked_example(void)
+{
+    struct lip_job job;
+    struct lip_cs_values values;
+    struct lip_cs_bin seeds;
+    struct lip_bin_geometry geometry;
+
+    memset(&job, 0, sizeof job);
+    job.mode = LIP_MODE_CS;
+    job.log2_nr = 10;
+    job.log2_np = 10;
+    job.chirp_length = 512;
+    set_pair(&job, 0, 0x0020000000000000ull);
+    job.geo[2] = 0x01B371F8u;
+    job.geo[3] = 0x40000000u;
+    job.geo[4] = 3;
+    set_pair(&job, 5, 0x01D362E6A1710250ull);
+    set_pair(&job, 7, 0x0000005A071B9E2Cull);
+    set_pair(&job, 9, 0x0005310B6089C3A4ull);
+    set_pair(&job, LIP_GEO_CS_EREF, 0x000F4823D261A206ull);
+    set_pair(&job, LIP_GEO_CS_SREF, 0x000F490D68DA1000ull);
+    set_pair(&job, LIP_GEO_CS_CELLREF, 0x0005330B6089C3A4ull);
+    set_pair(&job, LIP_GEO_CS_G, 0x0003B23A84222D7Aull);
+    set_pair(&job, LIP_GEO_CS_W, 0x0200000000000000ull);
+
+    lip_phase_bin(&job, 800, &geometry);
+    lip_cs_bin_values(&job, 800, &values);
+    lip_cs_bin_seeds(&job, 800, &seeds);
+    check("example idx", values.window_index == 32, values.window_index);
+    check("example n", values.frequency == 2848, (double)values.frequency);
+    check_u64("example X", geometry.x, 0x16615F749679A7ull);
+    check_u64("example D", geometry.d_low, 0xFFF4CF11A6C9CE29ull);
+    check_u64("example S", geometry.s, 0xB316B9C85F189ull);
+    check_u64("example Y", (uint64_t)values.y, 0x52C3CA929B0860ull);
+    check("example AL", values.al == -(__int128)1151614993896673ll,
+          (double)values.al);
+    check("example P1", values.p1 == -(__int128)563023045347ll,
+          (double)values.p1);
+    check("example P3", values.p3 == -(__int128)562987896284ll,
+          (double)values.p3);
+    check_u64("example NR", (uint64_t)values.nr, 0x33A3271D6FAull);
+    check_u64("example R0", (uint64_t)values.r0, 0x24F797E9F58ull);
+    check_u64("example q", (uint64_t)values.q, 0x1FF62A4AD928AAull);
+    check_u64("example l", (uint64_t)values.l, 0x3AAE3CCDE89ACA2Dull);
+    check_u64("example DD", (uint64_t)values.dd, 0xFFE58798D9B35266ull);
+
+    check_u64("example phi1 phase", seeds.phi1.phase, 0xFAAA9E9F2BDBD302ull);
+    check_u64("example phi1 step", seeds.phi1.step, 0x00034D9FA17F62F6ull);
+    check_u64("example phi1 accel", seeds.phi1.accel, 0xFFFFFEF9D26C3A3Aull);
+    check_u64("example phi1 phase 1", lip_cs_phase_at(&seeds.phi1, 1),
+              0xFAADEC3ECD5B35F8ull);
+    check_u64("example phi1 phase 2", lip_cs_phase_at(&seeds.phi1, 2),
+              0xFAB138D84146D328ull);
+    check_u64("example phi2 step", seeds.phi2[0].step, 0x3ACE32F83373F2D7ull);
+    check_u64("example phi2 accel", seeds.phi2[0].accel,
+              0x003FEC5495B25154ull);
+    check_u64("example phi2 bin 511", lip_cs_phase_at(&seeds.phi2[0], 511),
+              0x7ABBD766D5D8107Dull);
+    check_u64("example phi2 upper phase", seeds.phi2[1].phase,
+              0x7C2F8F936D13A600ull);
+    check_u64("example phi2 upper step", seeds.phi2[1].step,
+              0xBAF589CCCED14AD7ull);
+    check_u64("example phi2 bin 513", lip_cs_phase_at(&seeds.phi2[1], 1),
+              0x372519603BE4F0D7ull);
+    check_u64("example phi3 phase", seeds.phi3.phase, 0xC61184F73E3D9646ull);
+    check_u64("example phi3 step", seeds.phi3.step, 0xFDCA308FC6EAA507ull);
+    check_u64("example phi3 accel", seeds.phi3.accel, 0x0000010629631BB8ull);
+    check_u64("example phi3 phase 1", lip_cs_phase_at(&seeds.phi3, 1),
+              0xC3DBB58705283B4Dull);
+}
+
 /* Point-target scenes */
 
 struct cs_scene {
@@ -288,7 +379,9 @@ static int run_scene(const struct cs_scene *scene, const char *root)
     valid = lip_job_valid_cells(&job);
     samples = lip_job_output_samples(&job);
     lip_cs_geometry_words(&geometry,
-                          geometry.range_first + 0.5 * valid * spacing, &job);
+                          lip_cs_reference_d(&geometry) *
+                              (geometry.range_first + 0.5 * valid * spacing),
+                          &job);
     job.azimuth_start = lip_geometry_azimuth_start(&geometry, &job);
     job.out_stride = (samples * 8 + 63) / 64 * 64;
     if (lip_job_check(&job, &channel, LIP_MODE_CS, job.p0) != LIP_RSN_OK) {
@@ -300,8 +393,9 @@ static int run_scene(const struct cs_scene *scene, const char *root)
     lip_cs_point_targets(&geometry, &job, 0x5EED0000u + scene->log2_nr,
                          scene->target_count, targets);
     targets[0].pulse = floor(targets[0].pulse + 0.5);
-    target_cell = (unsigned)floor((targets[0].range - geometry.range_first) /
-                                  spacing + 0.5);
+    target_cell = (unsigned)floor(
+        (targets[0].range / lip_cs_reference_d(&geometry) -
+         geometry.range_first) / spacing + 0.5);
     target_sample = (unsigned)((long)targets[0].pulse -
                                (long)job.azimuth_start + (long)pulses) %
                     pulses;
@@ -355,7 +449,8 @@ static int run_scene(const struct cs_scene *scene, const char *root)
     /* Every target of the swath focused where its geometry puts it */
     for (i = 1; i < (unsigned)scene->target_count; i++) {
         struct lip_point_measure other;
-        double cell = (targets[i].range - geometry.range_first) / spacing;
+        double cell = (targets[i].range / lip_cs_reference_d(&geometry) -
+                       geometry.range_first) / spacing;
         long pulse = (long)floor(targets[i].pulse + 0.5);
         unsigned sample = (unsigned)((pulse - (long)job.azimuth_start +
                                       (long)pulses) %
@@ -460,6 +555,7 @@ int main(int argc, char **argv)
 
     test_ring_layout();
     test_recurrence();
+    test_worked_example();
     test_ingest_ring();
     for (s = 0; s < sizeof scenes / sizeof scenes[0]; s++) {
         snprintf(command, sizeof command, "mkdir -p %s/cs-%s", root,

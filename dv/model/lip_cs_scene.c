@@ -6,16 +6,57 @@
 #include "lip_cs.h"
 #include "lip_geometry.h"
 
+static void put_pair(struct lip_job *job, int word, uint64_t value)
+{
+    job->geo[word] = (uint32_t)value;
+    job->geo[word + 1] = (uint32_t)(value >> 32);
+}
+
+static uint64_t fixed_unsigned(long double value, int bits)
+{
+    return (uint64_t)floorl(ldexpl(value, bits) + 0.5L);
+}
+
+static int64_t fixed_signed(long double value, int bits)
+{
+    return (int64_t)floorl(ldexpl(value, bits) + 0.5L);
+}
+
+/* x at the centroid, the reference Doppler frequency of the scaling */
+static long double reference_x(const struct lip_geometry *geometry)
+{
+    long double nu = geometry->wavelength * geometry->doppler_centroid /
+                     (2.0L * geometry->velocity);
+
+    return nu * nu;
+}
+
+double lip_cs_reference_d(const struct lip_geometry *geometry)
+{
+    return (double)sqrtl(1.0L - reference_x(geometry));
+}
+
 void lip_cs_geometry_words(const struct lip_geometry *geometry,
                            double reference_range, struct lip_job *job)
 {
-    long double cells = (long double)reference_range /
-                        lip_geometry_cell_spacing(geometry);
-    uint64_t value = (uint64_t)floorl(ldexpl(cells, 32) + 0.5L);
+    long double spacing = lip_geometry_cell_spacing(geometry);
+    long double sample_rate = geometry->sample_rate;
+    long double chirp = geometry->chirp_rate / (2.0L * sample_rate *
+                                                sample_rate);
+    long double x = reference_x(geometry);
+    long double d = sqrtl(1.0L - x);
+    long double e = x / (1.0L + d);
+    long double cells = reference_range / spacing;
 
     lip_geometry_words(geometry, job);
-    job->geo[LIP_GEO_REF_CELL] = (uint32_t)value;
-    job->geo[LIP_GEO_REF_CELL + 1] = (uint32_t)(value >> 32);
+    put_pair(job, LIP_GEO_CS_EREF, fixed_unsigned(e, 64));
+    put_pair(job, LIP_GEO_CS_SREF, fixed_unsigned(e / d, 64));
+    put_pair(job, LIP_GEO_CS_CELLREF, fixed_unsigned(cells, 32));
+    put_pair(job, LIP_GEO_CS_G,
+             (uint64_t)fixed_signed(chirp * cells * geometry->wavelength /
+                                        spacing,
+                                    48));
+    put_pair(job, LIP_GEO_CS_W, (uint64_t)fixed_signed(0.25L / chirp, 48));
 }
 
 void lip_cs_band_window(unsigned length, unsigned used, double sidelobe_db,
@@ -71,7 +112,8 @@ int lip_cs_point_targets(const struct lip_geometry *geometry,
                     (double)(next_random(&state) %
                              (pulses - job->aperture - 80));
         }
-        range = geometry->range_first + cell * spacing;
+        range = lip_cs_reference_d(geometry) *
+                (geometry->range_first + cell * spacing);
 
         /* Beam centre mid-segment, shifted by the centroid's offset */
         targets[t].range = range;

@@ -7,7 +7,14 @@
 #include "lip_model.h"
 #include "lip_scene.h"
 
-/* Geometry words of a CS job, with the scaling reference at this range */
+/* D at the centroid, where the scaling takes its reference */
+double lip_cs_reference_d(const struct lip_geometry *geometry);
+
+/*
+ * Geometry words of a CS job, with the scaling reference at this
+ * closest-approach range. An image cell r then holds the closest-approach
+ * range D_ref * (R_0 + r dr).
+ */
 void lip_cs_geometry_words(const struct lip_geometry *geometry,
                            double reference_range, struct lip_job *job);
 
@@ -24,7 +31,7 @@ unsigned lip_cs_chirp_bins(const struct lip_geometry *geometry,
                            unsigned cells);
 
 /*
- * Point targets whose whole aperture lies in the segment. The first sits a
+ * Point targets whose whole aperture lies in the segment. The first images a
  * quarter into the valid cells with its beam centre mid-segment, and the
  * others are spread over the swath from a fixed seed.
  */
