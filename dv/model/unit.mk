@@ -20,17 +20,13 @@ $(MODEL_BUILD)/model_check: dv/model/lip_model_check.c $(LIP_MODEL_SOURCES) $(LI
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< $(LIP_MODEL_SOURCES) -lm
 
-test-model: $(MODEL_BUILD)/model_test $(MODEL_BUILD)/model_check
+test-model: $(MODEL_BUILD)/model_test $(MODEL_BUILD)/model_check $(MODEL_BUILD)/cs_check
 	$(MODEL_BUILD)/model_test
 	python3 dv/model/check_model.py $(MODEL_BUILD)
+	$(MODEL_BUILD)/cs_check $(MODEL_BUILD)
+	python3 dv/model/check_cs.py $(MODEL_BUILD)
 
-# CS model: self-test, point-target runs and their NumPy check
+# CS model: self-test and the point-target runs that check_cs.py reads
 $(MODEL_BUILD)/cs_check: dv/model/lip_cs_check.c $(LIP_MODEL_SOURCES) $(LIP_MODEL_HEADERS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< $(LIP_MODEL_SOURCES) -lm
-
-.PHONY: test-model-cs
-UNIT_TESTS += test-model-cs
-test-model-cs: $(MODEL_BUILD)/cs_check
-	$(MODEL_BUILD)/cs_check $(MODEL_BUILD)
-	python3 dv/model/check_cs.py $(MODEL_BUILD)
