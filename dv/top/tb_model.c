@@ -5,6 +5,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "lip_cs.h"
+#include "lip_cs_scene.h"
 #include "lip_geometry.h"
 #include "lip_measure.h"
 #include "lip_model.h"
@@ -30,6 +32,32 @@ static struct {
 } figures;
 static unsigned scene_cells[2];
 static unsigned scene_pulses[2];
+
+/* Mode of the next setup, and where the measured target images */
+static int chain_mode = LIP_MODE_RD;
+static unsigned target_cell;
+static unsigned target_sample;
+
+void tb_cs_geometry(struct lip_geometry *geometry);
+unsigned tb_cs_aperture(const struct lip_geometry *geometry, unsigned cells);
+void tb_cs_tables(const struct lip_geometry *geometry, unsigned cells,
+                  unsigned pulses, uint32_t *range_table,
+                  uint32_t *azimuth_table);
+
+void tb_chain_mode(int mode)
+{
+    chain_mode = mode;
+}
+
+static void write_ring(const uint32_t *rows, const struct lip_memory *memory)
+{
+    if (job.mode == LIP_MODE_CS)
+        lip_cs_write_ring(&channel, job.p0, lip_job_pulses(&job), rows,
+                          memory);
+    else
+        lip_scene_write_ring(&channel, job.p0, lip_job_pulses(&job), rows,
+                             memory);
+}
 
 int tb_scene_word(int channel_no, int row, int cell)
 {
@@ -119,13 +147,15 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
     sparse = lip_sparse_memory_new();
     model_memory = lip_sparse_memory_port(sparse);
     default_geometry();
+    if (chain_mode == LIP_MODE_CS)
+        tb_cs_geometry(&geometry);
 
     memset(&job, 0, sizeof job);
     memset(&channel, 0, sizeof channel);
     job.tag = (uint16_t)(0x100 + kind);
     job.channel = channel_no;
-    job.mode = LIP_MODE_RD;
-    job.replica = 1;
+    job.mode = chain_mode;
+    job.replica = chain_mode == LIP_MODE_RD;
     job.format = LIP_FORMAT_SLC;
     job.looks_range = 1;
     job.looks_azimuth = 1;
@@ -140,12 +170,24 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
     job.rtable_base = (uint64_t)table_base;
     job.atable_base = (uint64_t)table_base + 0x40000;
     job.dce_base = (uint64_t)table_base + 0x80000;
+    job.aux_base = (uint64_t)work_base + 0x80000000ull;
     channel.log2_nr = log2_nr;
     channel.log2_slots = log2_slots;
     channel.ring_base = (uint64_t)ring_base;
     channel.status_base = (uint64_t)status_base;
 
-    lip_geometry_words(&geometry, &job);
+    if (job.mode == LIP_MODE_CS) {
+        job.aperture = tb_cs_aperture(&geometry, 1u << log2_nr);
+        lip_cs_geometry_words(
+            &geometry,
+            lip_cs_reference_d(&geometry) *
+                (geometry.range_first +
+                 0.5 * ((1u << log2_nr) - job.chirp_length) *
+                     lip_geometry_cell_spacing(&geometry)),
+            &job);
+    } else {
+        lip_geometry_words(&geometry, &job);
+    }
     job.azimuth_start = lip_geometry_azimuth_start(&geometry, &job);
     cells = lip_job_range_cells(&job);
     pulses = lip_job_pulses(&job);
@@ -166,6 +208,30 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
         targets[1].range = geometry.range_first + (cells / 2 + 17) * spacing;
         targets[1].pulse = pulses / 4 + 0.5;
         targets[1].amplitude = 0.5;
+
+        /*
+         * A CS image cell holds the closest-approach range over D_ref, and
+         * the centroid moves each target's beam centre ahead of its closest
+         * approach, so both targets move to keep their images in place.
+         */
+        if (job.mode == LIP_MODE_CS) {
+            double d_ref = lip_cs_reference_d(&geometry);
+            int t;
+
+            for (t = 0; t < 2; t++) {
+                double offset = geometry.doppler_centroid *
+                                geometry.wavelength * targets[t].range /
+                                (2.0 * geometry.velocity * geometry.velocity) *
+                                geometry.prf;
+
+                targets[t].range *= d_ref;
+                targets[t].pulse += floor(offset + 0.5);
+            }
+        }
+        target_cell = cells / 4;
+        target_sample = (unsigned)(((long)floor(targets[0].pulse) -
+                                    (long)job.azimuth_start + (long)pulses) %
+                                   (long)pulses);
         echo = malloc((size_t)2 * cells * pulses * sizeof *echo);
         lip_scene_echo(&geometry, targets, 2, cells, pulses, echo);
         lip_scene_quantize(echo, 8000.0, (size_t)cells * pulses,
@@ -175,13 +241,27 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
         lip_scene_random((uint64_t)seed, 2000.0, (size_t)cells * pulses,
                          scene[channel_no]);
     }
-    lip_scene_write_ring(&channel, job.p0, pulses, scene[channel_no],
-                         &model_memory);
+    write_ring(scene[channel_no], &model_memory);
     if (preload)
-        lip_scene_write_ring(&channel, job.p0, pulses, scene[channel_no],
-                             tb_mem_port());
+        write_ring(scene[channel_no], tb_mem_port());
 
     /* Tables, Taylor windows in both directions */
+    if (job.mode == LIP_MODE_CS) {
+        uint32_t *range_table = malloc(cells * sizeof *range_table);
+
+        azimuth_window = malloc(pulses * sizeof *azimuth_window);
+        tb_cs_tables(&geometry, cells, pulses, range_table, azimuth_window);
+        for (i = 0; i < cells; i++)
+            write_both(job.rtable_base + 4 * i, range_table[i]);
+        for (i = 0; i < pulses; i++)
+            write_both(job.atable_base + 4 * i, azimuth_window[i]);
+        free(range_table);
+        free(azimuth_window);
+        if (lip_model_init(&model, &job, &channel, &model_memory))
+            return -1;
+        model_ready = 1;
+        return 0;
+    }
     window = malloc(chirp * sizeof *window);
     replica = malloc(2 * chirp * sizeof *replica);
     azimuth_window = malloc(pulses * sizeof *azimuth_window);
@@ -221,6 +301,10 @@ long long tb_chain_get(const char *name)
         return (long long)job.atable_base;
     if (!strcmp(name, "dce_base"))
         return (long long)job.dce_base;
+    if (!strcmp(name, "aux_base"))
+        return (long long)job.aux_base;
+    if (!strcmp(name, "mode"))
+        return job.mode;
     if (!strcmp(name, "replica"))
         return job.replica;
     if (!strncmp(name, "geo", 3))
@@ -234,8 +318,7 @@ void tb_chain_preload(void)
     int channel_no = job.channel;
 
     if (scene[channel_no])
-        lip_scene_write_ring(&channel, job.p0, scene_pulses[channel_no],
-                             scene[channel_no], tb_mem_port());
+        write_ring(scene[channel_no], tb_mem_port());
 }
 
 /*
@@ -294,8 +377,8 @@ int tb_chain_measure(int point)
     figures.valid = 1;
     printf("SQNR against float64: %.2f dB\n", figures.sqnr);
     if (point) {
-        cell_guess = lip_job_range_cells(&job) / 4;
-        sample_guess = lip_job_pulses(&job) / 2 - job.azimuth_start;
+        cell_guess = target_cell;
+        sample_guess = target_sample;
         if (lip_measure_point(image, cells, samples, cell_guess, sample_guess,
                               16, &figures.seen) ||
             lip_measure_point(reference, cells, samples, cell_guess,

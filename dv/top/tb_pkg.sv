@@ -64,6 +64,36 @@ package tb_pkg;
   import "DPI-C" function int tb_chain_slot_bad();
   import "DPI-C" function int tb_chain_measure(input int point);
   import "DPI-C" function real tb_chain_figure(input string name);
+  import "DPI-C" function void tb_chain_mode(input int mode);
+
+  // CS ingest model
+  import "DPI-C" function int tb_cs_ingest_init(
+    input int channel,
+    input int log2_nr,
+    input int log2_slots,
+    input longint ring_base,
+    input longint status_base,
+    input int gap_limit,
+    input int dup_window
+  );
+  import "DPI-C" function void tb_cs_ingest_sample(
+    input int channel,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void tb_cs_ingest_packet(
+    input int channel,
+    input int count,
+    input int length,
+    input int release_point,
+    input int flush,
+    input int flush_valid
+  );
+  import "DPI-C" function longint tb_cs_ingest_stat(
+    input int channel,
+    input string name
+  );
+  import "DPI-C" function longint tb_cs_ingest_compare(input int channel);
 
   // Pattern sample of pulse count and index, different per channel
   function automatic logic [31:0] pattern_sample(int channel, logic [31:0] count, int index);

@@ -1,6 +1,8 @@
 // Top-level testbench of Lippe-IFP
 
-module tb_top;
+module tb_top #(
+    parameter int Build = 0
+);
   import tb_pkg::*;
 
   // Clock and resets
@@ -68,7 +70,7 @@ module tb_top;
   logic               irq;
 
   lip_top #(
-      .BUILD(0)
+      .BUILD(Build)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -248,6 +250,7 @@ module tb_top;
     `include "test_chain.svh"
     `include "test_queue.svh"
     `include "test_reset.svh"
+    `include "test_cs.svh"
   endclass
 
   tb_bench bench;
@@ -314,6 +317,13 @@ module tb_top;
       "rate": bench.test_rate();
       "queue": bench.test_queue();
       "reset": bench.test_reset();
+      "cs_ingest": bench.test_cs_ingest();
+      "cs_chain": bench.test_cs_chain(0, 10, 0);
+      "cs_preload": bench.test_cs_chain(1, 9, 1);
+      "cs_point2k": bench.test_cs_acceptance(0);
+      "cs_random2k": bench.test_cs_acceptance(1);
+      "cs_abort": bench.test_cs_abort();
+      "cs_mode": bench.test_cs_mode();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

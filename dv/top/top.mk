@@ -2,7 +2,7 @@
 TB_BUILD := $(BUILD_DIR)/tb
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_SV := $(addprefix dv/top/,tb_pkg.sv tb_apb.sv tb_axi_mem.sv tb_digitizer.sv tb_top.sv)
-TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c)
+TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_cs.c)
 TB_MODEL_C := $(filter-out %_test.c %_check.c,$(wildcard dv/model/*.c))
 TB_LIB := $(TB_BUILD)/libtb.a
 TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) \
@@ -26,8 +26,18 @@ TB_RATE_ARGS := +size=11
 
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -Mdir $(TB_BUILD)/obj -o $(TB_BIN) \
+	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(TB_BUILD)/obj -o $(TB_BIN) \
 		-Idv/top -f rtl/rd.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
+
+# The CS build shares the testbench, with lip_top's BUILD set from here
+TB_CS_BUILD := $(BUILD_DIR)/tb_cs
+TB_CS_BIN := $(TB_CS_BUILD)/Vtb_top
+TB_CS_LIST := $(if $(wildcard rtl/cs.f),rtl/cs.f,rtl/rd.f)
+
+$(TB_CS_BIN): $(TB_DEPS)
+	@mkdir -p $(TB_CS_BUILD)
+	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=1 -Mdir $(TB_CS_BUILD)/obj -o $(TB_CS_BIN) \
+		-Idv/top -f $(TB_CS_LIST) $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
 # name, seed, extra plusargs
 define TB_TEST
@@ -48,5 +58,23 @@ $(eval $(call TB_TEST,random2k,19))
 $(eval $(call TB_TEST,queue,16))
 $(eval $(call TB_TEST,reset,17))
 
-.PHONY: tb
+# name, seed, extra plusargs, on the CS build
+define TB_CS_TEST
+.PHONY: test-top-$(1)
+TOP_TESTS += test-top-$(1)
+test-top-$(1): $(TB_CS_BIN)
+	cd $(TB_CS_BUILD) && set -o pipefail && \
+		$(TB_CS_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) $(3) | tee $(1).log
+endef
+
+$(eval $(call TB_CS_TEST,cs_ingest,21))
+$(eval $(call TB_CS_TEST,cs_chain,22))
+$(eval $(call TB_CS_TEST,cs_preload,23))
+$(eval $(call TB_CS_TEST,cs_point2k,24))
+$(eval $(call TB_CS_TEST,cs_random2k,25))
+$(eval $(call TB_CS_TEST,cs_abort,26))
+$(eval $(call TB_CS_TEST,cs_mode,27))
+
+.PHONY: tb tb-cs
 tb: $(TB_BIN)
+tb-cs: $(TB_CS_BIN)

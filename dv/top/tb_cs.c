@@ -1,0 +1,177 @@
+/* CS build: scenes, the CS ingest model and ring comparison */
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lip_cs.h"
+#include "lip_cs_scene.h"
+#include "lip_geometry.h"
+#include "lip_measure.h"
+#include "lip_model.h"
+#include "lip_scene.h"
+#include "tb_top.h"
+
+/* Ingest model per channel, on its own memory that starts as zeros */
+
+static struct lip_cs_ingest ingest[2];
+static int ingest_ready[2];
+static struct lip_sparse_memory *ingest_sparse;
+static struct lip_memory ingest_memory;
+static uint32_t packet[2][16384 + 64];
+
+int tb_cs_ingest_init(int channel_no, int log2_nr, int log2_slots,
+                      long long ring_base, long long status_base,
+                      int gap_limit, int dup_window)
+{
+    struct lip_channel channel;
+
+    if (channel_no < 0 || channel_no > 1)
+        return -1;
+    if (!ingest_sparse) {
+        ingest_sparse = lip_sparse_memory_new();
+        ingest_memory = lip_sparse_memory_port(ingest_sparse);
+    }
+    if (ingest_ready[channel_no])
+        lip_cs_ingest_free(&ingest[channel_no]);
+    memset(&channel, 0, sizeof channel);
+    channel.log2_nr = log2_nr;
+    channel.log2_slots = log2_slots;
+    channel.ring_base = (uint64_t)ring_base;
+    channel.status_base = (uint64_t)status_base;
+    lip_cs_ingest_init(&ingest[channel_no], &channel);
+    ingest[channel_no].base.gap_limit = (uint32_t)gap_limit;
+    ingest[channel_no].base.dup_window = (uint32_t)dup_window;
+    ingest_ready[channel_no] = 1;
+    return 0;
+}
+
+void tb_cs_ingest_sample(int channel_no, int index, int value)
+{
+    if (channel_no >= 0 && channel_no <= 1 && index >= 0 &&
+        index < (int)(sizeof packet[0] / sizeof packet[0][0]))
+        packet[channel_no][index] = (uint32_t)value;
+}
+
+/*
+ * One packet whose samples were given by tb_cs_ingest_sample. The release
+ * point is the one the block checks this header against, and flush is the
+ * last count of a pending job of the channel (flush_valid 0 for none).
+ */
+void tb_cs_ingest_packet(int channel_no, int count, int length,
+                         int release_point, int flush, int flush_valid)
+{
+    uint32_t flush_count = (uint32_t)flush;
+    unsigned kept = (unsigned)length;
+
+    if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
+        return;
+    if (kept > sizeof packet[0] / sizeof packet[0][0])
+        kept = sizeof packet[0] / sizeof packet[0][0];
+    ingest[channel_no].base.release_point = (uint32_t)release_point;
+    lip_cs_ingest_packet(&ingest[channel_no], (uint32_t)count,
+                         packet[channel_no], kept, &flush_count,
+                         flush_valid ? 1 : 0, &ingest_memory);
+}
+
+long long tb_cs_ingest_stat(int channel_no, const char *name)
+{
+    const struct lip_ingest_stats *stats;
+
+    if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
+        return -1;
+    stats = &ingest[channel_no].base.stats;
+    if (!strcmp(name, "pulses"))
+        return (long long)stats->pulses;
+    if (!strcmp(name, "samples"))
+        return (long long)stats->samples;
+    if (!strcmp(name, "gap_events"))
+        return stats->gap_events;
+    if (!strcmp(name, "gap_pulses"))
+        return stats->gap_pulses;
+    if (!strcmp(name, "duplicates"))
+        return stats->duplicates;
+    if (!strcmp(name, "resyncs"))
+        return stats->resyncs;
+    if (!strcmp(name, "overflows"))
+        return stats->overflows;
+    if (!strcmp(name, "short"))
+        return stats->short_pulses;
+    if (!strcmp(name, "long"))
+        return stats->long_pulses;
+    if (!strcmp(name, "last_count"))
+        return stats->last_count;
+    if (!strcmp(name, "pending"))
+        return ingest[channel_no].accepted_mask != 0;
+    fprintf(stderr, "tb_cs_ingest_stat: unknown field %s\n", name);
+    return -1;
+}
+
+/* Ring and status words of a channel, model against testbench memory */
+long long tb_cs_ingest_compare(int channel_no)
+{
+    const struct lip_channel *channel;
+    struct lip_mismatch first;
+    uint64_t ring_bytes, mismatches;
+
+    if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
+        return -1;
+    channel = &ingest[channel_no].base.channel;
+    ring_bytes = (4ull << channel->log2_nr) << channel->log2_slots;
+    memset(&first, 0, sizeof first);
+    mismatches = lip_model_compare_region(&ingest_memory, tb_mem_port(),
+                                          channel->ring_base, ring_bytes,
+                                          &first);
+    if (mismatches)
+        printf("ch%d ring: %llu words differ, first at 0x%010llx: expected "
+               "0x%08x, seen 0x%08x\n",
+               channel_no, (unsigned long long)mismatches,
+               (unsigned long long)first.address, first.expected,
+               first.actual);
+    mismatches += lip_model_compare_region(
+        &ingest_memory, tb_mem_port(), channel->status_base,
+        8ull << channel->log2_slots, &first);
+    return (long long)mismatches;
+}
+
+/*
+ * CS geometry of the chain tests: an L-band strip with a centroid of 0.3
+ * PRF, so migration runs to tens of cells and the scaling matters.
+ */
+void tb_cs_geometry(struct lip_geometry *geometry)
+{
+    memset(geometry, 0, sizeof *geometry);
+    geometry->wavelength = 0.24;
+    geometry->velocity = 7500.0;
+    geometry->prf = 2000.0;
+    geometry->sample_rate = 100e6;
+    geometry->chirp_rate = 1.25e14;
+    geometry->pulse_length = 0.64e-6;
+    geometry->range_first = 70e3;
+    geometry->doppler_centroid = 0.3 * geometry->prf;
+    geometry->beamwidth = 0.8 * geometry->prf * geometry->wavelength /
+                          (2.0 * geometry->velocity);
+}
+
+/* Aperture of the far edge in pulses, rounded up to 8 */
+unsigned tb_cs_aperture(const struct lip_geometry *geometry, unsigned cells)
+{
+    double far = geometry->range_first +
+                 cells * lip_geometry_cell_spacing(geometry);
+    double pulses = geometry->beamwidth * far / geometry->velocity *
+                    geometry->prf;
+
+    return ((unsigned)ceil(pulses) + 1 + 7) / 8 * 8;
+}
+
+/* Window tables of a CS job, written to both memories by the caller */
+void tb_cs_tables(const struct lip_geometry *geometry, unsigned cells,
+                  unsigned pulses, uint32_t *range_table,
+                  uint32_t *azimuth_table)
+{
+    lip_cs_band_window(cells, lip_cs_chirp_bins(geometry, cells), -35.0,
+                       range_table);
+    lip_cs_band_window(pulses, (unsigned)(0.8 * pulses) & ~1u, -35.0,
+                       azimuth_table);
+}
