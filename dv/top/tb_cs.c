@@ -135,9 +135,19 @@ long long tb_cs_ingest_compare(int channel_no)
     return (long long)mismatches;
 }
 
+static int geometry_variant;
+
+/* 0 for the squinted L-band strip, 1 for the X-band one near +PRF/2 */
+void tb_cs_variant(int variant)
+{
+    geometry_variant = variant;
+}
+
 /*
- * CS geometry of the chain tests: an L-band strip with a centroid of 0.3
- * PRF, so migration runs to tens of cells and the scaling matters.
+ * CS geometry of the chain tests. The L-band strip has a centroid of 0.3
+ * PRF, so migration runs to tens of cells and the scaling matters. The
+ * X-band strip has a centroid of 1.45 PRF, ambiguity number 1 and a
+ * fraction near +1/2.
  */
 void tb_cs_geometry(struct lip_geometry *geometry)
 {
@@ -150,6 +160,10 @@ void tb_cs_geometry(struct lip_geometry *geometry)
     geometry->pulse_length = 0.64e-6;
     geometry->range_first = 70e3;
     geometry->doppler_centroid = 0.3 * geometry->prf;
+    if (geometry_variant == 1) {
+        geometry->wavelength = 0.031;
+        geometry->doppler_centroid = 1.45 * geometry->prf;
+    }
     geometry->beamwidth = 0.8 * geometry->prf * geometry->wavelength /
                           (2.0 * geometry->velocity);
 }

@@ -65,6 +65,7 @@ package tb_pkg;
   import "DPI-C" function int tb_chain_measure(input int point);
   import "DPI-C" function real tb_chain_figure(input string name);
   import "DPI-C" function void tb_chain_mode(input int mode);
+  import "DPI-C" function void tb_cs_variant(input int variant);
 
   // CS ingest model
   import "DPI-C" function int tb_cs_ingest_init(

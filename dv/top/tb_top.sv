@@ -324,6 +324,7 @@ module tb_top #(
       "cs_random2k": bench.test_cs_acceptance(1);
       "cs_abort": bench.test_cs_abort();
       "cs_mode": bench.test_cs_mode();
+      "cs_update": bench.test_cs_update();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -10,8 +10,9 @@ function tb_job cs_chain_job(int channel, int log2_size, logic [31:0] p0);
   return job;
 endfunction
 
-function int cs_setup(int kind, bit preload, int log2_size, logic [31:0] p0);
+function int cs_setup(int kind, bit preload, int log2_size, logic [31:0] p0, int variant = 0);
   tb_chain_mode(1);
+  tb_cs_variant(variant);
   return tb_chain_setup(kind, int'(preload), 0, log2_size, log2_size, log2_size + 1, p0, RING0,
                         STATUS0, WORK, OUTPUT, TABLES, seed);
 endfunction
@@ -224,6 +225,8 @@ task test_cs_acceptance(int kind);
   logic [31:0] status;
   logic [31:0] p0;
   int slot;
+  int pass;
+  longint pass_start;
   int log2_size;
   longint start;
   longint cycles;
@@ -247,7 +250,19 @@ task test_cs_acceptance(int kind);
   end while (get("STATUS.PASS", status) == 0 && get("STATUS.DONE_COUNT", status) == 0 &&
              cycle < watchdog_limit);
   start = cycle - 2;
-  while (!irq && cycle < watchdog_limit) @(posedge clk);
+  pass = get("STATUS.PASS", status);
+  pass_start = start;
+  while (!irq && cycle < watchdog_limit) begin
+    wait_cycles(256);
+    reg_read("STATUS", status);
+    if (get("STATUS.PASS", status) != pass || irq) begin
+      $display("%s: pass %s in about %0d cycles, %.3f cycles per pixel", test_name,
+               pass_names[pass%11], cycle - pass_start,
+               real'(cycle - pass_start) / real'(longint'(1) << (2 * log2_size)));
+      pass = get("STATUS.PASS", status);
+      pass_start = cycle;
+    end
+  end
   cycles = cycle - start;
   cycles_per_pixel = real'(cycles) / real'(longint'(1) << (2 * log2_size));
   $display("%s: %0d x %0d CS job in %0d cycles, %.3f cycles per pixel", test_name, 1 << log2_size,
@@ -366,4 +381,54 @@ task test_cs_mode();
     check(result == 0, $sformatf("CS job beside the rejected RD job, pass %s: %0d words differ",
                                  pass_names[cs_program[i]], result));
   end
+endtask
+
+// Job submitted with a zero centroid and held after S1, then UPDATE moves the
+// centroid to 1.45 PRF (ambiguity 1) and AZ_START before S2
+task test_cs_update();
+  tb_job job;
+  tb_job first;
+  tb_record_t record;
+  logic [31:0] status;
+  int slot;
+  int pass;
+  int reason;
+  longint result;
+  bit ok;
+
+  set_watchdog(30_000_000);
+  memory_timing_default();
+  reset_all(8);
+  if (cs_setup(0, 1, 9, 32'd5942, 1) != 0) check(0, "model setup failed");
+  job = cs_chain_job(0, 9, 32'd5942);
+  cs_ingest_segment(9, 32'd5942, 1);
+
+  first = cs_chain_job(0, 9, 32'd5942);
+  first.hold = 1;
+  first.azimuth_start = first.aperture / 2;
+  for (int i = 3; i <= 4; i++) first.geo[i] = 0;
+  for (int i = 11; i <= 14; i++) first.geo[i] = 0;
+  check(job.geo[4] == 1, "model job has ambiguity number 1");
+  submit_expect(first, 0, slot);
+  wait_hold(4_000_000, pass, ok);
+  check(ok && pass == 8, $sformatf("hold after S1, seen pass %0d", pass));
+  for (int i = 0; i < 2; i++) begin
+    result = tb_chain_pass(cs_program[i], 1);
+    check(result == 0, $sformatf("pass %s before UPDATE: %0d words differ",
+                                 pass_names[cs_program[i]], result));
+  end
+
+  stage_job(job);
+  update(slot, ok, reason);
+  check(ok, $sformatf("UPDATE of the held job, reason %0d", reason));
+  command("RESUME");
+  wait_job(job.tag, 10_000_000, record);
+  check_equal(record.status, 0, "record status after UPDATE");
+  for (int i = 2; i < 4; i++) begin
+    result = tb_chain_pass(cs_program[i], 1);
+    check(result == 0, $sformatf("pass %s after UPDATE: %0d words differ",
+                                 pass_names[cs_program[i]], result));
+  end
+  check(tb_chain_measure(1) == 0, "image measures");
+  check_figures(1);
 endtask

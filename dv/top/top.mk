@@ -74,6 +74,7 @@ $(eval $(call TB_CS_TEST,cs_point2k,24))
 $(eval $(call TB_CS_TEST,cs_random2k,25))
 $(eval $(call TB_CS_TEST,cs_abort,26))
 $(eval $(call TB_CS_TEST,cs_mode,27))
+$(eval $(call TB_CS_TEST,cs_update,28))
 
 .PHONY: tb tb-cs
 tb: $(TB_BIN)
