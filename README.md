@@ -54,6 +54,9 @@ is `sw/lip_regs.h`.
 - QUIESCE for a block-only reset.
 - A C reference model with a bit-true binary32 path and a float64 path, point
   and random scene generation, image measures, and a NumPy check of the model.
+  The model covers the CS build as well: the corner-turn ring that CS ingest
+  gathers, passes T, S1 (with the Doppler centroid sums), S2 with the three
+  chirp-scaling phases and S3, and squinted point-target scenes.
 
 ## Building and testing
 
@@ -66,7 +69,7 @@ make lint && make -j4 test JOBS=2 && make elab && make mutants
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the RD build, waivers in `syn/lint_waivers.vlt` with reasons |
-| `make test` | every unit test (`test-<unit>`), the model checks (`test-model`) and the top-level tests (`test-top-<name>`) |
+| `make test` | every unit test (`test-<unit>`), the model checks (`test-model`) and the top-level tests (`test-top-<name>`, the `test-top-cs_*` tests on a second testbench build with `BUILD = 1`) |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net |
 | `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
 | `make synth`, `make synth-fft`, `make synth-ctl`, `make synth-phgen` | Yosys and OpenSTA at 3.0 ns, slow corner (block, or one unit at reduced size) |
@@ -92,6 +95,9 @@ simulation speeds are low.
 | `test-top-rate` | cycles per pixel, whole RD job, 2,048 x 2,048, read latency 100 to 250 | 2.460 | at most 2.8 |
 | `test-top-chain` | 1,024 x 1,024 point target through the stream ports, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 134.22 dB | |
 | `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.97 dB | |
+| `test-model` | CS model, bit-true against float64, 1,024 x 1,024 squinted point targets (centroid 0.3 PRF) and 512 x 256 with a centroid of 1.45 PRF | 135.64 and 135.25 dB | |
+| `test-model` | CS model, float64 peak, PSLR and ISLR of those scenes, range and azimuth | -31.12 and -33.67 dB PSLR, -26.92 and -28.29 dB ISLR (squinted) | at most -16 and -13 dB |
+| `test-model` | CS float64 image against the NumPy chain with its own phases | 191.9 and 173.6 dB | |
 | `test-fft` | 16,384-point forward FFT against float64 | 137.3 dB | at least 120 dB |
 | `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
 | `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
@@ -129,7 +135,14 @@ is waived as equivalent after reset, with the reason in
 ## Known issues
 
 - The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
-  with an error. The design-review cases DR8, DR9 and R2 belong to it.
+  with an error, so the CS top-level tests (`test-top-cs_ingest`,
+  `test-top-cs_chain`, `test-top-cs_preload`, `test-top-cs_point2k`,
+  `test-top-cs_random2k`, `test-top-cs_abort`, `test-top-cs_mode` and
+  `test-top-cs_update`) fail at the testbench build and are listed in
+  `KNOWN_FAILING`. Their model, scenes and checks are in place, and the
+  CS acceptance figures (SQNR, peak, PSLR and ISLR, and cycles per pixel of
+  the CS program) have not been measured on the design. The design-review
+  cases DR8, DR9, DR10 (CS side) and R2 wait on them.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
