@@ -157,6 +157,15 @@ def scene_checks(directory, results):
     model_image = load_complex(directory / "image_f64.bin", (geometry.valid, info["samples"]))
 
     seed_checks(geometry, seeds, results, name)
+
+    # Lag-one sums of S1, exact in 64-bit integers
+    i = (raw & 0xFFFF).astype(np.int16).astype(np.int64).reshape(geometry.pulses, geometry.cells)
+    q = (raw >> 16).astype(np.int16).astype(np.int64).reshape(geometry.pulses, geometry.cells)
+    real = (i[1:] * i[:-1] + q[1:] * q[:-1]).sum(axis=0).reshape(-1, 64).sum(axis=1)
+    imag = (q[1:] * i[:-1] - i[1:] * q[:-1]).sum(axis=0).reshape(-1, 64).sum(axis=1)
+    dce = np.fromfile(directory / "dce.bin", dtype="<i8").reshape(-1, 2)
+    results.check(f"{name} S1 correlation sums", np.array_equal(dce[:, 0], real) and np.array_equal(dce[:, 1], imag),
+                  f"first block {dce[0].tolist()} against {[int(real[0]), int(imag[0])]}")
     aux, image = chain(geometry, raw, range_table, azimuth_table,
                        Trim(info["azimuth_start"], info["samples"]))
 

@@ -491,6 +491,8 @@ static int run_scene(const struct cs_scene *scene, const char *root)
     result |= write_file(directory, "image_f64.bin",
                          lip_model_image_f64(&model),
                          (size_t)2 * valid * samples * sizeof(double));
+    result |= write_file(directory, "dce.bin", model.dce,
+                         (size_t)2 * (cells / LIP_DCE_BLOCK) * sizeof(int64_t));
     result |= write_file(directory, "image_bt.bin", image,
                          (size_t)2 * valid * samples * sizeof(double));
     seeds = malloc((size_t)14 * pulses * sizeof *seeds);
