@@ -257,6 +257,10 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
             write_both(job.atable_base + 4 * i, azimuth_window[i]);
         free(range_table);
         free(azimuth_window);
+        if (lip_job_check(&job, &channel, LIP_MODE_CS, job.p0) != LIP_RSN_OK) {
+            printf("CS job of the setup fails its own SUBMIT checks\n");
+            return -1;
+        }
         if (lip_model_init(&model, &job, &channel, &model_memory))
             return -1;
         model_ready = 1;

@@ -319,7 +319,7 @@ module tb_top #(
       "reset": bench.test_reset();
       "cs_ingest": bench.test_cs_ingest();
       "cs_chain": bench.test_cs_chain(0, 10, 0);
-      "cs_preload": bench.test_cs_chain(1, 9, 1);
+      "cs_preload": bench.test_cs_chain(1, 9, 1, 1);
       "cs_point2k": bench.test_cs_acceptance(0);
       "cs_random2k": bench.test_cs_acceptance(1);
       "cs_abort": bench.test_cs_abort();

@@ -155,7 +155,7 @@ task test_cs_ingest();
 endtask
 
 // CS chain with a hold after every pass, each boundary compared with the model
-task test_cs_chain(int kind, int log2_size, bit preload);
+task test_cs_chain(int kind, int log2_size, bit preload, int variant = 0);
   tb_job job;
   tb_record_t record;
   logic [31:0] status;
@@ -172,7 +172,7 @@ task test_cs_chain(int kind, int log2_size, bit preload);
   set_watchdog(64 * (longint'(1) << (2 * log2_size)) + 2_000_000);
   memory_timing_default();
   reset_all(8);
-  if (cs_setup(kind, preload, log2_size, p0) != 0) check(0, "model setup failed");
+  if (cs_setup(kind, preload, log2_size, p0, variant) != 0) check(0, "model setup failed");
   job = cs_chain_job(0, log2_size, p0);
   cs_ingest_segment(log2_size, p0, preload);
 
@@ -364,7 +364,7 @@ task test_cs_mode();
   reset_all(8);
   reg_read("BUILD", value);
   check_equal(get("BUILD.BUILD", value), 1, "BUILD register of the CS build");
-  if (cs_setup(1, 1, 9, 32'd5942) != 0) check(0, "model setup failed");
+  if (cs_setup(1, 1, 9, 32'd5942, 1) != 0) check(0, "model setup failed");
   job = cs_chain_job(0, 9, 32'd5942);
   cs_ingest_segment(9, 32'd5942, 1);
   submit_expect(job, 0, slot);
