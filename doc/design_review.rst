@@ -81,17 +81,17 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - major
      - The recurrence restarts at bin N_r/2 from seeds for -fs/2.
      - ``test-model`` (the worked example of the specification, and squinted
-       point targets against a NumPy chain); ``test-top-cs_chain`` and
-       ``test-top-cs_point2k`` on the CS build, which fail until it
-       elaborates
+       point targets against a NumPy chain with its own phases);
+       ``test-top-cs_chain`` and ``test-top-cs_point2k`` (peak, PSLR and ISLR
+       equal to float64)
    * - DR9
      - CS ingest with one strobed beat per two samples uses every AW and W
        slot at the digitizers' peak rate.
      - major
      - CS ingest gathers four pulses and writes each block as one full beat.
      - ``test-top-cs_ingest`` (both channels at one sample per cycle with W
-       backpressure, ring compared byte for byte) and the pass cycles of
-       ``test-top-cs_point2k``; both fail until the CS build elaborates
+       backpressure, rings compared byte for byte) and ``test-top-cs_point2k``
+       (S1 at 0.502 cycles per pixel)
    * - DR10
      - A window table loaded before the centroid is known stays centred on
        the old estimate after UPDATE.
@@ -100,8 +100,7 @@ it. Test names are make targets. A row whose test is not built yet says so.
        engine.
      - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number);
        ``test-model`` for the CS phases at 1.45 PRF; ``test-top-cs_update``
-       (CS job held after S1, UPDATE to 1.45 PRF, later passes against the
-       model), which fails until the CS build elaborates
+       (CS job held after S1, UPDATE to 1.45 PRF, S2 and S3 bit-exact)
    * - DR11
      - The FFT output buffer on a one-port memory runs at two thirds of a
        sample per cycle in bit-reversed order.
@@ -143,8 +142,8 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - Write strobes cover only accepted pulses, and a partial block is
        written at a resynchronization and at a job's last pulse.
      - ``test-model`` (gather with dropped lanes, P0 of 5,942, early group
-       writes); ``test-top-cs_ingest`` on the CS build, which fails until it
-       elaborates
+       writes); ``test-top-cs_ingest`` (overflow drops inside a block whose
+       other lanes hold unreleased pulses, ring byte for byte)
    * - R3
      - Changing N_r between jobs changes the slot size, so a released slot
        of the new size overlaps a waiting job's pulses without an overflow.

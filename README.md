@@ -95,6 +95,14 @@ simulation speeds are low.
 | `test-top-rate` | cycles per pixel, whole RD job, 2,048 x 2,048, read latency 100 to 250 | 2.460 | at most 2.8 |
 | `test-top-chain` | 1,024 x 1,024 point target through the stream ports, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 134.22 dB | |
 | `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.97 dB | |
+| `test-top-cs_point2k` | SQNR of the CS SLC, 2,048 x 2,048 squinted point targets (centroid 0.3 PRF), -35 dB Taylor windows | 133.32 dB | at least 110 dB |
+| `test-top-cs_point2k` | CS peak position, range and azimuth | 512.0010 and 770.0009, equal to float64 | within 0.02 cell |
+| `test-top-cs_point2k` | CS PSLR and ISLR, range and azimuth | PSLR -31.019 and -33.612 dB, ISLR -24.359 and -28.224 dB, equal to float64 | within 0.05 dB, at most -16 and -13 dB |
+| `test-top-cs_point2k` | cycles per pixel, whole CS job, 2,048 x 2,048, read latency 100 to 250 (T, S1, S2, S3) | 1.991 (0.001, 0.502, 1.002, 0.485) | at most 2.8 |
+| `test-top-cs_chain` | 1,024 x 1,024 squinted point targets through the stream ports, every CS pass compared | bit-exact at T, S1 (aux buffer and correlation sums), S2 and S3; SQNR 135.51 dB | |
+| `test-top-cs_update` | 512 x 512 CS job held after S1, then UPDATE to a centroid of 1.45 PRF (ambiguity 1) | bit-exact at S1, S2 and S3; SQNR 133.27 dB | |
+| `test-top-cs_ingest` | both channels into CS rings with gaps, duplicates, stalls, a short and a long pulse, P0 of 5,942 and an overflow inside a four-pulse block | rings, status words and counters equal to the model | |
+| `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 | `test-model` | CS model, bit-true against float64, 1,024 x 1,024 squinted point targets (centroid 0.3 PRF) and 512 x 256 with a centroid of 1.45 PRF | 135.64 and 135.25 dB | |
 | `test-model` | CS model, float64 peak, PSLR and ISLR of those scenes, range and azimuth | -31.12 and -33.67 dB PSLR, -26.92 and -28.29 dB ISLR (squinted) | at most -16 and -13 dB |
 | `test-model` | CS float64 image against the NumPy chain with its own phases | 191.9 and 173.6 dB | |
@@ -104,7 +112,7 @@ simulation speeds are low.
 | `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
 | `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
-| top tests | simulation speed | 22,000 to 37,000 cycles per second | |
+| top tests | simulation speed | 22,000 to 37,000 cycles per second (CS tests 8,600 to 13,000 on a loaded machine) | |
 
 Timing at 3.0 ns against the ASAP7 slow corner, from Yosys and OpenSTA before
 placement, each unit alone with its ports budgeted by `syn/pnr/constraint.sdc`
@@ -134,15 +142,21 @@ is waived as equivalent after reset, with the reason in
 
 ## Known issues
 
-- The CS build is not built. Elaborating `lip_top` with `BUILD = 1` stops
-  with an error, so the CS top-level tests (`test-top-cs_ingest`,
-  `test-top-cs_chain`, `test-top-cs_preload`, `test-top-cs_point2k`,
-  `test-top-cs_random2k`, `test-top-cs_abort`, `test-top-cs_mode` and
-  `test-top-cs_update`) fail at the testbench build and are listed in
-  `KNOWN_FAILING`. Their model, scenes and checks are in place, and the
-  CS acceptance figures (SQNR, peak, PSLR and ISLR, and cycles per pixel of
-  the CS program) have not been measured on the design. The design-review
-  cases DR8, DR9, DR10 (CS side) and R2 wait on them.
+- In this tree the CS build does not elaborate yet (`lip_top` with
+  `BUILD = 1` stops with an error), so the CS top-level tests
+  (`test-top-cs_ingest`, `test-top-cs_chain`, `test-top-cs_preload`,
+  `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-cs_abort`,
+  `test-top-cs_mode` and `test-top-cs_update`) fail at the testbench build and
+  are listed in `KNOWN_FAILING`. The CS figures above were measured with the
+  CS units of `lip_ingest`, `lip_ct`, `lip_seq`, `lip_route`, `lip_phgen` and
+  `lip_spmul` in place. `test-top-cs_random2k`, `test-top-cs_abort` and
+  `test-top-cs_preload` have no result yet.
+- The CS ingest model has no write error, reset or ENABLE-falling cases, and
+  the CS top-level tests do not inject ingest write errors or reset the block
+  under CS traffic.
+- The CS range window table has N_r entries in frequency order, and the test
+  scenes set it to a Taylor window over the chirp band. The scaling widens
+  the band by up to 1/D, so the window edges cut a little of it.
 - `lip_rcmc` is built and tested as a unit (`test-rcmc`) and the model has
   RCMC behind a switch, but the unit is not yet in the pass C chain and
   `lip_phgen` has no port for the per-line shift. RD images are therefore
