@@ -290,7 +290,6 @@ task test_cs_abort();
   logic [31:0] status;
   logic [31:0] p0;
   int slot;
-  int reason;
   longint result;
   bit ok;
 
@@ -333,29 +332,25 @@ task test_cs_abort();
   reg_read(channel_reg(0, "RELEASE"), status);
   check_equal(status, p0, "CH0_RELEASE after ABORT0 in S1");
 
-  // Read error in the aux buffer during S2 of a job on the next segment, then
-  // a clean job of the same scene
+  // Read error in the aux buffer during S2 of a job on the next segment. A
+  // second job of the same segment is queued behind it, with its own aux
+  // buffer, because the first one's raw pass releases the segment.
   p0 = p0 + 1024;
   if (cs_setup(1, 1, 10, p0) != 0) check(0, "model setup failed");
   job = cs_chain_job(0, 10, p0);
-  cs_ingest_segment(10, p0, 1);
-  mem.add_error(job.aux_base + 40'h4000, job.aux_base + 40'h47FF, 1, 0);
-  submit(job, ok, reason, slot);
-  check(ok, $sformatf("SUBMIT of the job for the read error, reason %0d", reason));
-  if (ok) begin
-    wait_job(job.tag, 10_000_000, record);
-    check_equal(get("DONE_STATUS.READ_ERR", record.status), 1,
-                "READ_ERR after a read error in S2");
-    check_equal(get("DONE_STATUS.ABORTED", record.status), 0, "ABORTED after a read error");
-    check_equal(record.error_address, mem.first_error_address, "DONE_ERR_ADDR");
-  end
-  mem.clear_errors();
-
   other = cs_chain_job(0, 10, p0);
   other.tag = job.tag + 1;
-  submit(other, ok, reason, slot);
-  check(ok, $sformatf("SUBMIT of the job after the read error, reason %0d", reason));
-  if (!ok) return;
+  other.aux_base = job.aux_base + 40'h1000_0000;
+  cs_ingest_segment(10, p0, 1);
+  mem.add_error(job.aux_base + 40'h4000, job.aux_base + 40'h47FF, 1, 0);
+  submit_expect(job, 0, slot);
+  submit_expect(other, 0, slot);
+  wait_job(job.tag, 10_000_000, record);
+  check_equal(get("DONE_STATUS.READ_ERR", record.status), 1, "READ_ERR after a read error in S2");
+  check_equal(get("DONE_STATUS.ABORTED", record.status), 0, "ABORTED after a read error");
+  check_equal(record.error_address, mem.first_error_address, "DONE_ERR_ADDR");
+  mem.clear_errors();
+
   wait_job(other.tag, 10_000_000, record);
   check_equal(record.status, 0, "job after the read error");
   for (int i = 0; i < 4; i++) begin
