@@ -104,6 +104,7 @@ simulation speeds are low.
 | `test-top-cs_preload` | 512 x 512 random scene, centroid 1.45 PRF, every CS pass compared | bit-exact; SQNR 132.61 dB | |
 | `test-top-cs_update` | 512 x 512 CS job held after S1, then UPDATE to a centroid of 1.45 PRF (ambiguity 1) | bit-exact at S1, S2 and S3; SQNR 133.27 dB | |
 | `test-top-cs_ingest` | both channels into CS rings with gaps, duplicates, stalls, a short and a long pulse, P0 of 5,942 and an overflow inside a four-pulse block | rings, status words and counters equal to the model | |
+| `test-top-cs_abort` | ABORT0 during S1 of a 1,024 x 1,024 CS job while channel 1 streams in, then a read error in S2 of the next job | 128 reads in flight at the abort, ABORTED record, release point kept, channel 1 ring exact; READ_ERR record with the burst address, and the job queued behind it bit-exact at S3 | at least 128 reads in flight |
 | `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 | `test-model` | CS model, bit-true against float64, 1,024 x 1,024 squinted point targets (centroid 0.3 PRF) and 512 x 256 with a centroid of 1.45 PRF | 135.64 and 135.25 dB | |
 | `test-model` | CS model, float64 peak, PSLR and ISLR of those scenes, range and azimuth | -31.12 and -33.67 dB PSLR, -26.92 and -28.29 dB ISLR (squinted) | at most -16 and -13 dB |
