@@ -1,6 +1,8 @@
 // Top-level testbench of Lippe-IFP
 
-module tb_top;
+module tb_top #(
+    parameter int Build = 0
+);
   import tb_pkg::*;
 
   // Clock and resets
@@ -68,7 +70,7 @@ module tb_top;
   logic               irq;
 
   lip_top #(
-      .BUILD(0)
+      .BUILD(Build)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -252,6 +254,7 @@ module tb_top;
     `include "test_stats.svh"
     `include "test_corner.svh"
     `include "test_format.svh"
+    `include "test_cs.svh"
   endclass
 
   tb_bench bench;
@@ -328,6 +331,14 @@ module tb_top;
       "abort_reads": bench.test_abort_reads();
       "power3x5": bench.test_power(1, 3, 5);
       "power8x8": bench.test_power(2, 8, 8);
+      "cs_ingest": bench.test_cs_ingest();
+      "cs_chain": bench.test_cs_chain(0, 10, 0);
+      "cs_preload": bench.test_cs_chain(1, 9, 1, 1);
+      "cs_point2k": bench.test_cs_acceptance(0);
+      "cs_random2k": bench.test_cs_acceptance(1);
+      "cs_abort": bench.test_cs_abort();
+      "cs_mode": bench.test_cs_mode();
+      "cs_update": bench.test_cs_update();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();
