@@ -4,7 +4,8 @@ MUTANT_PARALLEL ?= 4
 
 .PHONY: mutants lint-build
 lint-build:
-	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module lip_top -f rtl/rd.f
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module lip_top -f rtl/rd.f -GBUILD=0
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module lip_top -f rtl/cs.f -GBUILD=1
 
 mutants:
 	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit has joined the table yet"; exit 1; fi

@@ -49,9 +49,11 @@ def unit_files(unit):
     return files
 
 
-def candidates(unit):
+def candidates(unit, only=None):
     rows = []
     for path in unit_files(unit):
+        if only is not None and path not in only:
+            continue
         in_comment = False
         for number, text in enumerate(open(os.path.join(ROOT, path)), 1):
             code = text.split("//")[0]
@@ -120,6 +122,29 @@ def draw(units):
             table.write("\t".join(row) + "\n")
 
 
+def extend(unit, files):
+    """Later draw for new RTL of a unit: one control and one data line from its new files."""
+    rows = read_table()
+    named = {row[3] for row in rows}
+    reused = [path for path in files if path in named]
+    if reused:
+        sys.exit(f"{unit}: rows already drawn from {' '.join(reused)}")
+    pool = candidates(unit, set(files))
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        chosen = shuf([row for row in pool if row[3] == kind], 1)
+        if not chosen:
+            sys.exit(f"{unit}: no {kind} line in the new files")
+        for path, number, text, _ in chosen:
+            rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
+                         text.strip(), mutate(text).strip(), TESTS[unit]])
+            next_id += 1
+    with open(TABLE, "w") as table:
+        table.write(HEADER)
+        for row in rows:
+            table.write("\t".join(row) + "\n")
+
+
 def run_one(row, jobs):
     ident, unit, _, path, number, old, new, test = row
     copy = os.path.join(ROOT, "build", "mutants", ident)
@@ -153,8 +178,8 @@ def equivalents():
     return {line.split("\t")[0]: line.split("\t")[1] for line in lines if line.strip()}
 
 
-def run(units, parallel):
-    rows = [row for row in read_table() if row[1] in units]
+def run(units, parallel, ids=None):
+    rows = [row for row in read_table() if row[1] in units and (not ids or row[0] in ids)]
     if not rows:
         sys.exit("no mutant rows for " + " ".join(units))
     with ThreadPoolExecutor(parallel) as pool:
@@ -174,14 +199,21 @@ def run(units, parallel):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("action", choices=["draw", "extend", "run"])
     parser.add_argument("units", nargs="+")
+    parser.add_argument("--files", nargs="+", default=[])
+    parser.add_argument("--ids", nargs="+", default=[])
     parser.add_argument("--parallel", type=int, default=4)
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.units)
         return 0
-    return run(args.units, args.parallel)
+    if args.action == "extend":
+        if len(args.units) != 1 or not args.files:
+            sys.exit("extend takes one unit and its new files")
+        extend(args.units[0], args.files)
+        return 0
+    return run(args.units, args.parallel, args.ids)
 
 
 if __name__ == "__main__":
