@@ -39,17 +39,21 @@ setattr -unset init
 hierarchy -check -top lip_top
 
 # Units of the top level
-tee -q -o $out/top_cells.txt dump lip_top/u_*
+# (a unit inside a build's generate branch is named g_<build>.u_<unit>)
+tee -q -o $out/top_cells.txt dump lip_top/u_* lip_top/g_*.u_*
 set handle [open $out/top_cells.txt]
 set units [open $out/units.txt w]
+set cells [open $out/cells.txt w]
 foreach line [split [read $handle] "\n"] {
-  if {[regexp {^\s*cell \\(\S+) \\u_(\S+)$} $line -> type instance]} {
+  if {[regexp {^\s*cell \\(\S+) \\((?:g_[a-z]+\.)?u_(\S+))$} $line -> type cell instance]} {
     yosys rename $type unit_$instance
-    chtype -set unit_$instance lip_top/u_$instance
+    chtype -set unit_$instance lip_top/$cell
     puts $units $instance
+    puts $cells "$instance $cell"
   }
 }
 close $handle
 close $units
+close $cells
 
 write_rtlil $out/design.il

@@ -24,11 +24,17 @@ report_tns -digits 1 >> $out/lip_top.timing
 
 proc unit_of {pin} {
   set name [get_full_name $pin]
-  if {[regexp {^u_([^/]+)/} $name -> instance]} {
+  if {[regexp {^(?:g_[a-z]+\.)?u_([^/]+)/} $name -> instance]} {
     return $instance
   }
   return top
 }
+
+set handle [open $out/cells.txt]
+foreach {instance cell} [split [string trim [read $handle]]] {
+  set unit_cell($instance) $cell
+}
+close $handle
 
 set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
 puts "synth lip_top: cells [llength [get_cells -hierarchical *]]"
@@ -40,7 +46,7 @@ puts "synth lip_top: worst path [get_full_name [get_property $worst startpoint]]
 # Worst path into each unit, through its input pins, so from another unit
 # or from a port of the block
 foreach instance $units {
-  set inputs [get_pins -of_objects [get_cells u_$instance] -filter "direction == input"]
+  set inputs [get_pins -of_objects [get_cells $unit_cell($instance)] -filter "direction == input"]
   set paths [find_timing_paths -path_delay max -group_path_count 1 -through $inputs]
   if {[llength $paths] == 0} {
     puts "synth lip_top: into $instance no constrained path"
