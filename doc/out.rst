@@ -29,7 +29,7 @@ the order of its AWs. Power pixels use the same packers at 4 or 2 bytes.
 Power path
 ----------
 
-``lip_out_power`` is a fixed pipeline of 53 cycles that never stalls:
+``lip_out_power`` is a fixed pipeline of 54 cycles that never stalls:
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +88,7 @@ Flow control
 The stream is taken at two samples per cycle while the lane queues have
 room. Queues hold 24 blocks and 16 burst descriptors per lane. Because the
 power path cannot stall, ready falls while a queue holds more than 12
-entries, which covers the 55 cycles of pixels in flight and the blocks that
+entries, which covers the 56 cycles of pixels in flight and the blocks that
 run starts and ends can cut short, and still leaves room for a whole
 eight-block burst. SLC keeps a margin of three.
 

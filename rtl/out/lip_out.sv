@@ -27,7 +27,7 @@ module lip_out
   localparam int BLOCK_SHIFT = 6;
   localparam int LOOKS_W = 4;
   // Blocks that can still reach a lane queue after ready is sampled. SLC has
-  // the beat taken and two stage registers. The power path holds 55 cycles
+  // the beat taken and two stage registers. The power path holds 56 cycles
   // of pixels, and each run that starts or ends in them can cut a block short.
   // A lane queue must still take a whole burst of MAX_BLOCKS below the margin,
   // or no burst would ever be issued.
@@ -334,7 +334,7 @@ module lip_out
   assign look_row_next[1] = look_row[1] + rows_ahead(next_pos0 == '0, next_pos1 == '0);
 
   // Row addresses of the two lines that can be in the power path at once.
-  // A pixel leaves it 53 cycles after its last sample, and a line is 256
+  // A pixel leaves it 54 cycles after its last sample, and a line is 256
   // beats or more.
   always_ff @(posedge clk) begin
     if (state == OUT_SETUP) begin

@@ -45,7 +45,7 @@ module lip_out_power
   localparam int CHAIN_LAT = CHAIN * FP_ADD_LAT;
   localparam int CONVERT_LAT = 2;
   localparam int RANGE_LAT = RAM_RD_LAT + 2 * FP_ADD_LAT;
-  localparam int OUT_LAT = FP_MUL_LAT + CONVERT_LAT;
+  localparam int OUT_LAT = 1 + FP_MUL_LAT + CONVERT_LAT;
   localparam int LATENCY = POWER_LAT + 1 + CHAIN_LAT + RANGE_LAT + OUT_LAT;
   localparam int TIMER_W = $clog2(LATENCY + 1);
 
@@ -382,10 +382,18 @@ module lip_out_power
   logic [1:0] pixel_valid;
   logic [1:0] emit_valid;
 
+  // The sums are registered once more before the scale multiply, because a
+  // multiplier input fans out to the whole partial-product array
+  logic [1:0][FP_W-1:0] scale_in;
+
+  always_ff @(posedge clk) begin
+    scale_in <= {lane1_sum, lane0_held};
+  end
+
   lip_fp_mul u_scale0 (
       .clk (clk),
       .en  (1'b1),
-      .a   (lane0_held),
+      .a   (scale_in[0]),
       .b   (scale),
       .prod(scaled[0])
   );
@@ -393,7 +401,7 @@ module lip_out_power
   lip_fp_mul u_scale1 (
       .clk (clk),
       .en  (1'b1),
-      .a   (lane1_sum),
+      .a   (scale_in[1]),
       .b   (scale),
       .prod(scaled[1])
   );
