@@ -76,21 +76,19 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - critical
      - All recurrence state carries 64 fraction bits and is truncated to 32
        only at the sincos input.
-     - ``test-phgen`` (16,384-cell line, shift words with 64 fraction
-       bits), ``test-top-chain``, ``test-top-random2k`` and
-       ``test-top-point2k`` (SQNR on 2,048 cells)
      - ``test-phgen`` (16,384-cell line in passes C and S2, shift words
-       with 64 fraction bits), ``test-top-chain``
+       with 64 fraction bits), ``test-top-chain``, ``test-top-random2k``,
+       ``test-top-point2k``, ``test-top-cs_point2k`` and
+       ``test-top-cs_random2k`` (SQNR on 2,048 cells)
    * - DR8
      - The CS range phase runs over FFT bins in natural order, so one
        recurrence gives the upper half of the bins positive frequencies and
        splits every target.
      - major
      - The recurrence restarts at bin N_r/2 from seeds for -fs/2.
-     - ``test-phgen`` in the CS build checks every Φ2 phasor against the
-       closed form; the CS point-target test is not built yet
-     - ``test-model`` (the worked example of the specification, and squinted
-       point targets against a NumPy chain with its own phases);
+     - ``test-phgen`` in the CS build (every Φ2 phasor against the closed
+       form), ``test-model`` (the worked example of the specification, and
+       squinted point targets against a NumPy chain with its own phases),
        ``test-top-cs_chain`` and ``test-top-cs_point2k`` (peak, PSLR and ISLR
        equal to float64)
    * - DR9
@@ -100,25 +98,21 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - CS ingest gathers four pulses and writes each block as one beat.
      - ``test-ingest`` (CS build: both channels at one sample per cycle with
        W ready 40 % of cycles, no beat lost and at least 0.99 beats per
-       cycle taken); the top-level CS run is not built yet
-     - CS ingest gathers four pulses and writes each block as one full beat.
-     - ``test-top-cs_ingest`` (both channels at one sample per cycle with W
-       backpressure, rings compared byte for byte) and ``test-top-cs_point2k``
-       (S1 at 0.502 cycles per pixel)
+       cycle taken), ``test-top-cs_ingest`` (both channels at one sample per
+       cycle with W backpressure, rings compared byte for byte) and
+       ``test-top-cs_point2k`` (S1 at 0.502 cycles per pixel)
    * - DR10
      - A window table loaded before the centroid is known stays centred on
        the old estimate after UPDATE.
      - major
      - Window tables are indexed relative to the centroid by the geometry
        engine.
-     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number),
-       ``test-top-centroid-high`` and ``test-top-centroid-low`` (centroid set
-       by UPDATE at the hold after pass A)
      - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number, in
-       passes C and S2), ``test-spmul`` (S2 windows at any entry)
-     - ``test-phgen`` (centroid near +PRF/2 with an ambiguity number);
-       ``test-model`` for the CS phases at 1.45 PRF; ``test-top-cs_update``
-       (CS job held after S1, UPDATE to 1.45 PRF, S2 and S3 bit-exact)
+       passes C and S2), ``test-spmul`` (S2 windows at any entry),
+       ``test-top-centroid-high`` and ``test-top-centroid-low`` (centroid set
+       by UPDATE at the hold after pass A), ``test-model`` for the CS phases
+       at 1.45 PRF, ``test-top-cs_update`` (CS job held after S1, UPDATE to
+       1.45 PRF, S2 and S3 bit-exact)
    * - DR11
      - The FFT output buffer on a one-port memory runs at two thirds of a
        sample per cycle in bit-reversed order.
@@ -132,7 +126,8 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - major
      - Memory lives in C behind the SystemVerilog timing model, scenes are
        preloaded, and simulation speed is reported.
-     - ``test-top-chain``, ``test-top-rate`` (speed printed)
+     - ``test-top-chain``, ``test-top-rate`` (speed printed), CI time on
+       six and on two cores in the README
    * - DR13
      - A job for a segment still being collected reads slots that ingest
        has not written yet.
@@ -162,10 +157,9 @@ it. Test names are make targets. A row whose test is not built yet says so.
        written at a resynchronization and at a job's last pulse.
      - ``test-ingest`` (CS build: overflow drops in the lanes of a block
        whose other lanes hold unreleased pulses, early writes for pending
-       jobs); the top-level CS run is not built yet
-     - ``test-model`` (gather with dropped lanes, P0 of 5,942, early group
-       writes); ``test-top-cs_ingest`` (overflow drops inside a block whose
-       other lanes hold unreleased pulses, ring byte for byte)
+       jobs), ``test-model`` (gather with dropped lanes, P0 of 5,942, early
+       group writes), ``test-top-cs_ingest`` (overflow drops inside a block
+       whose other lanes hold unreleased pulses, ring byte for byte)
    * - R3
      - Changing N_r between jobs changes the slot size, so a released slot
        of the new size overlaps a waiting job's pulses without an overflow.

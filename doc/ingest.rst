@@ -332,57 +332,3 @@ only after its AW, room for every response).
 
 The test fails below 0.99 beats per cycle. With W ready 40 % of cycles each
 channel has about 0.4 W beats per cycle against the 1/8 it needs.
-
-lip_out
-=======
-
-``lip_out`` writes the SLC in the output pass. It takes the two inverse-FFT
-lines of a cell pair at two samples per cycle, lane 0 for cell 2cp and lane 1
-for cell 2cp + 1. Azimuth sample k of a line is kept when
-j = (k - AZ_START) mod N_p is below N_p - L_sa, and it goes to
-out base + r * OUT_STRIDE + j * 8. For example, with N_p = 256, L_sa = 40 and
-AZ_START = 100, samples 0 to 59 of each line land at j = 156 to 215, samples
-60 to 99 are dropped, and samples 100 to 255 land at j = 0 to 155.
-
-Each lane packs its row into 64-byte blocks with one strobe bit per sample, so
-a run that starts or ends inside a block writes only its own bytes. A lane cuts
-its blocks into bursts at the end of a run, before a 4 KB boundary, and after
-eight blocks (512 bytes). Every burst starts and ends on a 64-byte boundary.
-The writer issues an AW only when the whole burst is queued, takes the lanes
-in turn, and sends W beats in the order of its AWs. The detected power and
-multilook formats would sit between the input stage and the packers. Only SLC
-is built, and submission rejects the other formats.
-
-``busy`` is raised in the cycle after the start of pass D (or S3) and falls
-once the last line has been taken and every burst has its B response. On a
-stop the bursts already issued are completed with their W beats, queued blocks
-are dropped, and the input is taken and discarded until the next start.
-``evt.nonfinite`` counts, per cycle, the kept samples whose real or imaginary
-exponent is all ones.
-
-``make test-out`` runs ``dv/unit/out``. For each pass the testbench builds the
-expected image from the trim and layout rules and compares every byte in
-memory with it, in both directions, so a missing byte and a stray byte both
-fail.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Result
-   * - another pass type leaves the unit idle
-     - pass
-   * - no overlap, start past the overlap, start inside the overlap
-     - pass
-   * - AZ_START of 1 and of N_p - 1, row bases near a 4 KB boundary
-     - pass
-   * - 4,096-point lines with a wide stride
-     - pass
-   * - non-finite samples counted in the kept part only
-     - pass
-   * - stop mid-pass, then a whole pass
-     - pass
-   * - reset mid-pass, then a whole pass
-     - pass
-   * - no stalls, measured rate
-     - 8,192 beats in 8,193 cycles

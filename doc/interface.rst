@@ -812,8 +812,6 @@ real part at the lower address.
      - row R at out base + R * OUT_STRIDE, pixel J at + J * e, with the
        rows, pixels and element size e of the job's format (see Output
        formats)
-     - range cell r at out base + r * OUT_STRIDE, azimuth sample j at
-       + j * 8, for r below N_r - N_c and j below N_p - L_sa
    * - auxiliary buffer (CS)
      - one line per Doppler bin k, all N_r range cells; sample (cell r,
        bin k) at aux base + (k * N_r + r) * 8
