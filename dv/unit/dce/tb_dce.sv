@@ -37,6 +37,7 @@ module tb_dce #(
   typedef enum int {
     END_NORMAL,
     END_STOP_RAW,
+    END_STOP_LAST,
     END_STOP_AW,
     END_STOP_PENDING,
     END_RESET_RAW,
@@ -238,6 +239,19 @@ module tb_dce #(
     return errors;
   endfunction
 
+  // Polled at the falling edge, so that the next start is sampled in the first
+  // cycle with busy low
+  task automatic wait_idle_early(input int limit, output bit ok);
+    ok = 1'b0;
+    for (int i = 0; i < limit; i++) begin
+      @(negedge clk);
+      if (!busy) begin
+        ok = 1'b1;
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_idle(input int limit, output bit ok);
     ok = 1'b0;
     for (int i = 0; i < limit; i++) begin
@@ -249,8 +263,10 @@ module tb_dce #(
     end
   endtask
 
-  // One pass A from start to the check. A case that ends in reset leaves
-  // rst_n low, and the next case releases it in the cycle of its start.
+  // One raw pass from start to the check. A case that ends in reset leaves
+  // rst_n low, and the next case releases it in the cycle of its start. For
+  // END_STOP_LAST, stop_at counts cycles after the last beat, and the next case
+  // starts in the first cycle with busy low.
   typedef struct {
     string   name;
     scene_t  kind;
@@ -299,7 +315,8 @@ module tb_dce #(
     addr_t page_end = (c.base | addr_t'(PAGE_BYTES - 1)) + addr_t'(1);
     // Pass S1 carries two samples a beat, so a stop keyed to a beat comes at
     // the same point of the pass after half as many beats
-    longint stop_at = (CS && c.stop_at > 0) ? c.stop_at / 2 : c.stop_at;
+    longint stop_at = c.ending == END_STOP_LAST ? -1 :
+        (CS && c.stop_at > 0) ? c.stop_at / 2 : c.stop_at;
 
     dce_scene(seed, int'(c.kind), c.log2_nr, c.pulses);
     writes.delete();
@@ -376,6 +393,14 @@ module tb_dce #(
     raw.last  <= 1'b0;
     raw.eop   <= 1'b0;
 
+    // Stop with the last samples still in the products and sums
+    if (c.ending == END_STOP_LAST) begin
+      repeat (c.stop_at - 1) @(posedge clk);
+      raw_stop <= 1'b1;
+      @(posedge clk);
+      raw_stop <= 1'b0;
+    end
+
     if (c.ending == END_STOP_PENDING) begin
       while (watch != WATCH_NONE) @(posedge clk);
       aw_ready_pct = 50;
@@ -390,12 +415,13 @@ module tb_dce #(
       repeat (3) @(posedge clk);
       errors = violations - violations_before;
     end else begin
-      wait_idle(c.ending == END_STOP_RAW ? 8 : DONE_TIMEOUT, idle);
+      if (c.ending == END_STOP_LAST) wait_idle_early(8, idle);
+      else wait_idle(c.ending == END_STOP_RAW ? 8 : DONE_TIMEOUT, idle);
       if (!idle) violation("busy never fell");
       errors = violations - violations_before;
       unique case (c.ending)
         END_NORMAL: errors += check_results(c.base, c.base, results_end);
-        END_STOP_RAW: errors += check_results(c.base, c.base, c.base);
+        END_STOP_RAW, END_STOP_LAST: errors += check_results(c.base, c.base, c.base);
         default:
         errors += check_results(c.base, c.base, page_end < results_end ? page_end : results_end);
       endcase
@@ -482,6 +508,12 @@ module tb_dce #(
     add_case("stop in mid-pass", SCENE_RANDOM, 10, 256, 40'h06_0000_0000, 10, END_STOP_RAW,
              100_000);
     add_case("clean job after a stop", SCENE_RANDOM, 8, 256, 40'h06_0000_0000, 10);
+    add_case("stop 2 cycles after the last beat", SCENE_RANDOM, 8, 256, 40'h06_0000_1000, 0,
+             END_STOP_LAST, 2);
+    add_case("start in the first idle cycle", SCENE_TONE, 10, 256, 40'h06_0000_2000, 10);
+    add_case("stop 4 cycles after the last beat", SCENE_CORNERS, 8, 256, 40'h06_0000_3000, 0,
+             END_STOP_LAST, 4);
+    add_case("start in the first idle cycle again", SCENE_RANDOM, 8, 256, 40'h06_0000_4000, 0);
     set_slave(60, 10, 100);
     add_case("stop after the first burst address", SCENE_RANDOM, 10, 256, 40'h07_0000_0FC0, 0,
              END_STOP_AW);
