@@ -22,10 +22,13 @@ module lip_wr_chk
     input logic     b_valid
 );
 
+  localparam int BEAT_OFFSET_W = $clog2(BEAT_BYTES);
+
   axi_len_t lengths[$];
   int unsigned ahead[$];
   int unsigned beat;
   int unsigned b_owed;
+  int w_owed;
   logic aw_take;
   logic w_take;
 
@@ -52,22 +55,37 @@ module lip_wr_chk
 
   // Bursts of whole beats inside one 4 KB page
   a_aw_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_addr[4:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid |-> aw_addr[BEAT_OFFSET_W-1:0] == '0);
 
   a_no_page_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid |-> 13'(aw_addr[11:0]) + 13'((32'(aw_len) + 32'd1) * BEAT_BYTES) <= 13'(PAGE_BYTES));
+      aw_valid |-> 32'(aw_addr[11:0]) + (32'(aw_len) + 32'd1) * BEAT_BYTES <= PAGE_BYTES);
 
   // A response only for a burst that was issued
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_owed != 0);
+
+  // W valid no earlier than its AW
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_owed <= 0;
+    else w_owed <= w_owed + 32'(aw_take) - 32'(w_take && w_last);
+  end
+
+  if (W_ORDER == WR_W_AFTER_AW) begin : g_after_aw
+    a_w_after_aw :
+    assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_owed > 0);
+  end else if (W_ORDER == WR_W_WITH_AW) begin : g_with_aw
+    a_w_with_aw :
+    assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_owed > 0 || aw_take);
+  end
 
   // W beats against the AW lengths in order. Where W may lead, a burst that
   // ends before its AW is kept in ahead and checked when the AW comes.
   task automatic take_aw();
     if (ahead.size() != 0) begin
       if (32'(aw_len) != ahead[0]) begin
-        $error("%m: AW of %0d beats for a burst of %0d sent ahead", aw_len + 1, ahead[0] + 1);
+        $error("%m: AW of %0d beats for a burst of %0d sent ahead", 32'(aw_len) + 1, ahead[0] + 1);
       end
       void'(ahead.pop_front());
     end else begin
@@ -88,8 +106,10 @@ module lip_wr_chk
 
       if (w_take) begin
         if (lengths.size() != 0) begin
-          if (w_last != (beat == 32'(lengths[0]))) begin
-            $error("%m: w_last on beat %0d of a burst of %0d", beat, lengths[0] + 1);
+          // A burst that led its AW can already be past the end
+          if (w_last != (beat == 32'(lengths[0])) || beat > 32'(lengths[0])) begin
+            $error("%m: w_last %0b on beat %0d of a burst of %0d", w_last, beat,
+                   32'(lengths[0]) + 1);
           end
           if (w_last) void'(lengths.pop_front());
         end else if (W_ORDER != WR_W_AHEAD) begin

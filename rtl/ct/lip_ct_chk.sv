@@ -33,13 +33,16 @@ module lip_ct_chk
     input logic [RBUF_LOG2:0] reserved,
     input logic [RBUF_LOG2:0] stored,
 
-    input logic  aw_valid,
-    input logic  aw_ready,
-    input addr_t aw_addr,
-    input logic  w_valid,
-    input logic  w_ready,
-    input logic  w_last,
-    input logic  b_valid,
+    input logic     aw_valid,
+    input logic     aw_ready,
+    input addr_t    aw_addr,
+    input axi_len_t aw_len,
+    input logic     w_valid,
+    input logic     w_ready,
+    input beat_t    w_data,
+    input strb_t    w_strb,
+    input logic     w_last,
+    input logic     b_valid,
 
     input logic out_valid,
     input logic out_ready,
@@ -73,15 +76,6 @@ module lip_ct_chk
   ) && $stable(
       ar_len
   ));
-  a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    aw_valid && !aw_ready |=> aw_valid && $stable(
-      aw_addr
-  ));
-  a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
-      w_last
-  ));
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_ready && !stop |=> out_valid && $stable(
@@ -91,6 +85,24 @@ module lip_ct_chk
   ));
   a_out_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) out_stopping |-> !out_valid);
+
+  // Write port
+  lip_wr_chk #(
+      .W_ORDER(WR_W_AFTER_AW)
+  ) u_wr_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw_addr(aw_addr),
+      .aw_len(aw_len),
+      .w_valid(w_valid),
+      .w_ready(w_ready),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .w_last(w_last),
+      .b_valid(b_valid)
+  );
 
   // Return buffer reservation
   a_reserved :
@@ -268,8 +280,11 @@ bind lip_ct lip_ct_chk #(
     .aw_valid       (wr.aw_valid),
     .aw_ready       (wr.aw_ready),
     .aw_addr        (wr.aw_addr),
+    .aw_len         (wr.aw_len),
     .w_valid        (wr.w_valid),
     .w_ready        (wr.w_ready),
+    .w_data         (wr.w_data),
+    .w_strb         (wr.w_strb),
     .w_last         (wr.w_last),
     .b_valid        (wr.b_valid),
     .out_valid      (rd_out.valid),

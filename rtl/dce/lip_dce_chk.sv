@@ -48,10 +48,6 @@ module lip_dce_chk
   logic eop_seen;
   logic [OPEN_W-1:0] bursts_open;
   logic [OPEN_W-1:0] b_owed;
-  axi_len_t w_expected_len;
-  logic w_expected_valid;
-  axi_len_t w_beat;
-  axi_len_t aw_len_queue[$];
 
   // Pass tracking
   always_ff @(posedge clk) begin
@@ -71,29 +67,13 @@ module lip_dce_chk
   // Bursts whose W beats are still owed, and bursts waiting for B
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_len_queue.delete();
       bursts_open <= '0;
       b_owed <= '0;
-      w_beat <= '0;
     end else begin
-      if (aw_valid && aw_ready) aw_len_queue.push_back(aw_len);
-      if (w_valid && w_ready) begin
-        if (w_last) begin
-          void'(aw_len_queue.pop_front());
-          w_beat <= '0;
-        end else begin
-          w_beat <= w_beat + axi_len_t'(1);
-        end
-      end
       bursts_open <= bursts_open + OPEN_W'(aw_valid && aw_ready) -
           OPEN_W'(w_valid && w_ready && w_last);
       b_owed <= b_owed + OPEN_W'(aw_valid && aw_ready) - OPEN_W'(b_valid);
     end
-  end
-
-  always_comb begin
-    w_expected_valid = aw_len_queue.size() != 0;
-    w_expected_len   = w_expected_valid ? aw_len_queue[0] : '0;
   end
 
   // Pass control
@@ -119,44 +99,26 @@ module lip_dce_chk
   a_nothing_after_eop :
   assert property (@(posedge clk) disable iff (!rst_n) busy && eop_seen |-> !raw_valid);
 
-  // Write handshakes
-  a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid && !aw_ready |=> aw_valid && $stable(
-      aw_addr
-  ) && $stable(
-      aw_len
-  ));
-
-  a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
-      w_data
-  ) && $stable(
-      w_strb
-  ) && $stable(
-      w_last
-  ));
-
-  a_aw_beat_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_addr[4:0] == '0);
-
-  a_no_page_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid |-> 32'(aw_addr[11:0]) + (32'(aw_len) + 32'd1) * BEAT_BYTES <= PAGE_BYTES);
+  // Write port
+  lip_wr_chk #(
+      .W_ORDER(WR_W_AFTER_AW)
+  ) u_port_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw_addr(aw_addr),
+      .aw_len(aw_len),
+      .w_valid(w_valid),
+      .w_ready(w_ready),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .w_last(w_last),
+      .b_valid(b_valid)
+  );
 
   a_full_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> &w_strb);
-
-  // One burst's beats
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_expected_valid);
-
-  a_w_last_on_burst_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid && w_expected_valid |-> w_last == (w_beat == w_expected_len));
-
-  a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_owed != '0);
 
   // Busy falls only with nothing outstanding
   a_idle_quiet :

@@ -25,29 +25,27 @@ module lip_ingest_cs_wr_chk
     input logic done_ready
 );
 
-  int unsigned w_owed;
+  // Write port
+  lip_wr_chk #(
+      .W_ORDER(WR_W_AFTER_AW)
+  ) u_port_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw_addr(aw_addr),
+      .aw_len(aw_len),
+      .w_valid(w_valid),
+      .w_ready(w_ready),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .w_last(w_last),
+      .b_valid(b_valid)
+  );
 
-  a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid && !aw_ready |=> aw_valid && $stable(
-      aw_addr
-  ) && $stable(
-      aw_len
-  ));
-
-  a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
-      w_data
-  ) && $stable(
-      w_strb
-  ) && $stable(
-      w_last
-  ));
-
-  // Every write is one aligned beat with at least one lane strobed
+  // Every write is one beat with at least one lane strobed
   a_single_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid |-> aw_len == '0 && aw_addr[4:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_len == '0);
 
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_last);
@@ -61,15 +59,7 @@ module lip_ingest_cs_wr_chk
       == '1) && (w_strb[23:16] == '0 || w_strb[23:16] == '1) && (w_strb[31:24] == '0 || w_strb[31:24]
       == '1));
 
-  // W only for accepted AWs, and room for every response
-  always_ff @(posedge clk) begin
-    if (!rst_n) w_owed <= 0;
-    else w_owed <= w_owed + 32'(aw_fire) - 32'(w_valid && w_ready);
-  end
-
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_owed != 0);
-
+  // Room for every write and response
   a_queues_have_room :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> w_in_ready && track_in_ready);
 

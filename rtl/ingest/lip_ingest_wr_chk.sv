@@ -28,32 +28,23 @@ module lip_ingest_wr_chk
     input logic                    slot_done_ready
 );
 
-  axi_len_t w_expected[$];
-  int unsigned w_beats;
-
-  a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid && !aw_ready |=> aw_valid && $stable(
-      aw_addr
-  ) && $stable(
-      aw_len
-  ));
-
-  a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
-      w_data
-  ) && $stable(
-      w_strb
-  ) && $stable(
-      w_last
-  ));
-
-  a_aw_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_addr[4:0] == '0);
-
-  a_no_page_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid |-> 13'(aw_addr[11:0]) + 13'((32'(aw_len) + 32'd1) * BEAT_BYTES) <= 13'(PAGE_BYTES));
+  // Write port
+  lip_wr_chk #(
+      .W_ORDER(WR_W_AFTER_AW)
+  ) u_port_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw_addr(aw_addr),
+      .aw_len(aw_len),
+      .w_valid(w_valid),
+      .w_ready(w_ready),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .w_last(w_last),
+      .b_valid(b_valid)
+  );
 
   // A data burst is requested only when all its beats are buffered
   a_burst_buffered :
@@ -68,31 +59,6 @@ module lip_ingest_wr_chk
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> track_out_valid);
-
-  // W beats per burst, against the AW lengths in order
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_expected.delete();
-      w_beats <= 0;
-    end else begin
-      if (aw_valid && aw_ready) w_expected.push_back(aw_len);
-      if (w_valid && w_ready) begin
-        if (w_expected.size() == 0 && !(aw_valid && aw_ready)) begin
-          $error("%m: W beat with no burst issued");
-        end else begin
-          if (w_last != (w_beats == 32'(w_expected[0]))) begin
-            $error("%m: w_last on beat %0d of a burst of %0d", w_beats, w_expected[0] + 1);
-          end
-          if (w_last) begin
-            void'(w_expected.pop_front());
-            w_beats <= 0;
-          end else begin
-            w_beats <= w_beats + 1;
-          end
-        end
-      end
-    end
-  end
 
 endmodule
 

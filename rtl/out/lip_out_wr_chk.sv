@@ -26,34 +26,28 @@ module lip_out_wr_chk
     input logic [9:0] outstanding
 );
 
-  axi_len_t w_expected[$];
-  int unsigned w_beats;
+  // Write port
+  lip_wr_chk #(
+      .W_ORDER(WR_W_AFTER_AW)
+  ) u_port_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw_addr(aw_addr),
+      .aw_len(aw_len),
+      .w_valid(w_valid),
+      .w_ready(w_ready),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .w_last(w_last),
+      .b_valid(b_valid)
+  );
 
-  a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid && !aw_ready |=> aw_valid && $stable(
-      aw_addr
-  ) && $stable(
-      aw_len
-  ));
-
-  a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
-      w_data
-  ) && $stable(
-      w_strb
-  ) && $stable(
-      w_last
-  ));
-
-  // Bursts cover whole 64-byte blocks inside one 4 KB page
+  // Bursts cover whole 64-byte blocks
   a_block_bursts :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid |-> aw_addr[5:0] == '0 && aw_len[0]);
-
-  a_no_page_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid |-> 13'(aw_addr[11:0]) + 13'((32'(aw_len) + 32'd1) * BEAT_BYTES) <= 13'(PAGE_BYTES));
 
   a_block_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,31 +58,6 @@ module lip_out_wr_chk
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> outstanding != '0);
-
-  // W beats per burst, against the AW lengths in order
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_expected.delete();
-      w_beats <= 0;
-    end else begin
-      if (aw_valid && aw_ready) w_expected.push_back(aw_len);
-      if (w_valid && w_ready) begin
-        if (w_expected.size() == 0) begin
-          $error("%m: W beat with no burst issued");
-        end else begin
-          if (w_last != (w_beats == 32'(w_expected[0]))) begin
-            $error("%m: w_last on beat %0d of a burst of %0d", w_beats, w_expected[0] + 1);
-          end
-          if (w_last) begin
-            void'(w_expected.pop_front());
-            w_beats <= 0;
-          end else begin
-            w_beats <= w_beats + 1;
-          end
-        end
-      end
-    end
-  end
 
 endmodule
 
