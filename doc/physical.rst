@@ -18,37 +18,34 @@ kept in the repository.
 Whole-block synthesis
 ---------------------
 
-``make synth`` reads ``rtl/rd.f`` through Yosys with ``read_slang``,
-elaborates ``lip_top`` with ``BUILD = 0`` and ``LOG2_N = 14``, and maps it to
-the slow-corner libraries (SS, 0.63 V, 100 °C). Checker and bind files are
-left out, and the macros are black boxes taken from their Liberty views.
-ABC maps with a 3.0 ns target and then buffers and sizes the logic. Without
-that step a register that feeds hundreds of loads through one small cell
-dominates the report, and the worst path tells us nothing about the RTL.
+``make synth`` synthesizes and times both builds at full size
+(``LOG2_N = 14``), and ``make synth-rd`` or ``make synth-cs`` takes one of
+them. Elaborating the block into one flat module and mapping a million cells
+in one Yosys process did not finish in 80 minutes, so the flow keeps the
+hierarchy instead:
 
-OpenSTA then times the flat netlist at the slow corner against
-``syn/pnr/constraint.sdc``, with ideal clocks and no wire load. Paths from
-``rst_n`` are excluded in this check only, because the reset has no buffer
-tree until placement. The layout flow times them in full. The target prints
-the cell count, the macro count, the worst setup slack and the two ends of
-the worst path, and it fails if any of them is missing.
+1. Yosys reads ``rtl/rd.f`` or ``rtl/cs.f`` with ``read_slang
+   --keep-hierarchy`` and gives every unit under ``lip_top`` a plain module
+   name, ``unit_<instance>`` (``unit_fft0``, ``unit_rcmc`` and so on). Checker
+   and bind files are left out, and the macros are black boxes taken from
+   their Liberty views.
+2. The top level's own logic is mapped with every unit as a black box.
+3. Each unit is synthesized alone, ``SYNTH_JOBS`` of them at a time (four by
+   default), datapath units first. Each is flattened, mapped to the
+   slow-corner libraries (SS, 0.63 V, 100 °C), then buffered and sized by ABC
+   at a 3.0 ns target.
+4. OpenSTA times each unit alone with its ports budgeted by
+   ``syn/pnr/constraint.sdc``, then links the unit netlists under the top
+   level and times the whole block, which includes every path between units.
+   For each unit it reports the worst path that enters through the unit's
+   input pins, so the paths between units are listed unit by unit.
 
-``make synth SYNTH_LOG2_N=10`` gives the reduced variant. The outputs go to
-``build/synth/log2n<N>/``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``lip_top.v``
-     - flat gate-level netlist
-   * - ``stat.txt``
-     - cell usage and area from Yosys
-   * - ``timing.txt``
-     - the five worst setup paths and the total negative slack
-   * - ``summary.txt``
-     - the lines printed by the target
+Clocks are ideal and there is no wire load. Paths from ``rst_n`` are excluded
+in this check only, because the reset has no buffer tree until placement.
+Each run writes ``build/synth/<build>-log2n<N>/summary.txt`` with the cells,
+macros and worst setup slack of every unit and of the linked block, and the
+target fails if any of those lines is missing. ``SYNTH_LOG2_N=10`` gives the
+reduced variant.
 
 Unit layout
 -----------
