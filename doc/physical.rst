@@ -170,66 +170,31 @@ netlist is missing.
 Results
 -------
 
-Whole-block synthesis was run on the RD build at both sizes. Run times are
-wall-clock times on a shared eight-core machine.
+Whole-block synthesis at full size:
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``LOG2_N``
-     - Generic gates
-     - Mapped cells
-     - Macros
-     - Worst setup slack
-     - Total negative slack
-     - Yosys time
-   * - 14
-     - 1,116,269
-     - not reached
-     - 829
-     - not reached
-     - not reached
-     - over 80 min, mapping unfinished
-   * - 10
-     - 911,839
-     - 1,004,535
-     - 129
-     - −488 ps
-     - −188 ns
-     - 70 min
-
-The full-size run does not finish within the 40 minutes we allow it. Its
-generic pass alone took about an hour before ABC mapping began, so
-``SYNTH_LOG2_N=10`` is the variant to use for a timing check. At that size
-the worst path starts at ``u_phgen.chirp_len`` and ends at the first
-partial-product register of ``u_phgen.u_mul_start_phase``, about 0.5 ns over
-the period. The total negative slack shows that many more endpoints fail, so
-the pipelining of the wide multipliers needs a second look before layout.
+SYNTH_PHYS
 
 The ``lip_csr`` layout was run at full size, at 20 % utilization and with two
-threads. It has not yet produced a routed result, because the detailed
-router needs close to an hour per pass on this pin-dense block.
+threads. It ran with the register map of 16 geometry words and no auxiliary
+base, before the CS build added them, and the current ``lip_csr`` has not been
+laid out again.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Value
-   * - ports
-     - 2,893
-   * - cells after synthesis
-     - 11,405 (1,500 µm²)
    * - cells after clock tree and hold repair
-     - 16,606 (1,892 µm², die 8,211 µm²)
-   * - worst setup slack after global route, worse of WC and BC
-     - +87 ps (no negative slack)
-   * - worst hold slack after global route, worse of WC and BC
-     - +11 ps (no negative slack)
-   * - detailed-route violations after the first pass
-     - 4,800, mostly end-of-line keep-out on M2
-   * - wall time to the end of global route
-     - about 35 min
+     - 16,606 (1,892 µm²)
+   * - router DRC violations, unrouted nets
+     - 0, 0
+   * - worst setup slack, WC and BC
+     - +132.0 ps and +621.3 ps, no negative slack
+   * - worst hold slack, WC and BC
+     - +56.7 ps and +26.9 ps, no negative slack
+   * - wall time
+     - 142 min
 
-Until the router finishes with zero violations and ``make pnr`` prints
-``passed``, no unit has a signed-off layout. No other unit has been laid out.
-``make gls-csr`` passes on the synthesized ``lip_csr`` netlist with 53 checks.
+``make pnr`` printed ``passed`` for this run. No other unit has been laid out.
+``make gls-csr`` passed with 53 checks on the synthesized ``lip_csr`` of that
+same register map and has not been run on the current one.

@@ -111,7 +111,78 @@ OpenROAD-flow-scripts with ASAP7, gcc, Python 3 with NumPy and mpmath.
 
 ## Measured results
 
-FIGURES
+Every figure below was printed by the make target named beside it, on the
+tree this README describes. The simulations ran on an eight-core machine
+shared with other builds, so the simulation speeds are low.
+
+RD build, top level:
+
+| Target | Measure | Result | Requirement |
+| --- | --- | --- | --- |
+| `test-top-point2k` | SQNR of the SLC against the float64 model, 2,048 x 2,048 point targets, -35 dB Taylor windows, RCMC shifts up to 18.31 cells in the Doppler band and 24.08 cells over all bins | 133.63 dB | at least 110 dB |
+| `test-top-random2k` | SQNR, 2,048 x 2,048 random scene, shifts up to 24.08 cells | 130.89 dB | at least 110 dB |
+| `test-top-point2k` | peak position, range and azimuth | 512.0167 and 600.0000, equal to float64 | within 0.02 cell |
+| `test-top-point2k` | PSLR, range and azimuth | -29.698 and -33.075 dB, equal to float64 | within 0.05 dB, at most -16 dB |
+| `test-top-point2k` | ISLR, range and azimuth | -27.118 and -28.087 dB, equal to float64 | within 0.05 dB, at most -13 dB |
+| `test-top-rate` | cycles per pixel, whole RD job on the scene of `test-top-point2k` (same run), read latency 100 to 250 | 2.389 | at most 2.8 |
+| `test-top-chain` | 1,024 x 1,024 point targets through the stream ports, shifts up to 24.05 cells, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 135.38 dB | |
+| `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.71 dB | |
+| `test-top-edge` | 512 x 512 random scene, shifts up to 54.07 cells, taps off the line start on 289 output cells and off its end on 11,036 | bit-exact at every pass | |
+| `test-top-centroid-high` | 512 x 512 point targets through the stream ports, centroid 1.47 PRF (ambiguity 1) set by UPDATE after pass A, `AZ_START` from the firmware's geometry | bit-exact at every pass; target where `AZ_START` puts it, equal to float64; SQNR 134.63 dB | |
+| `test-top-centroid-low` | the same with centroid -1.47 PRF (ambiguity -1) | bit-exact at every pass; SQNR 134.40 dB | |
+| `test-top-saturate` | 512 x 512 random scene, shifts up to 96.13 cells, 95 lines saturated | bit-exact at every pass; DONE_STATUS.SHIFT_SAT set as in the model | |
+| `test-top-power3x5` | 512 x 512 random scene, power binary32 with 3 x 5 looks and a scale of 1/15, every pass compared | bit-exact, 117 rows of 59 pixels, nothing written outside them | |
+| `test-top-power8x8` | 512 x 512 random scene, power uint16 with 8 x 8 looks, every pass compared | bit-exact, 309 of 1,628 pixels saturated, OUT_SAT set | |
+| `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
+| `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
+| `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | LARGE_FIGURE | |
+| `test-top-read_error` | channel 1 job after a read error stopped the channel 0 job | bit-exact at every pass | |
+| `test-top-abort_reads` | reads outstanding (AR minus last R beats) when ABORT0 lands in pass B while channel 1 ingests | 128; the channel 1 job bit-exact at every pass | at least 128 |
+| top tests | reads in flight at most, 2,048 x 2,048 runs | 229 | at least 128 |
+
+CS build, top level:
+
+CS_TABLE
+
+Units and model:
+
+| Target | Measure | Result | Requirement |
+| --- | --- | --- | --- |
+| `test-fft` | 16,384-point forward FFT against float64 | 137.3 dB | at least 120 dB |
+| `test-fft` | forward then inverse, every size | 134.4 to 137.3 dB | at least 120 dB |
+| `test-fft` | throughput, back-to-back lines of 16,384 and 2,048 points | 1 sample per cycle | 1 sample per cycle |
+| `test-ct` | samples per cycle at 250-cycle read latency, passes A, B, C, D | 0.995, 1.981, 1.981, 1.982 | 1, 2, 2, 2 |
+| `test-ct` | samples per cycle at 250-cycle read latency, passes S1, S2, S3, and reads in flight | 1.957, 0.996, 1.982; 251, 128, 128 | 2, 1, 2; at least 128 |
+| `test-rcmc` | samples per cycle, back-to-back groups | 2.0 | 2 |
+| `test-ingest` | beats taken per cycle, both channels at one sample per cycle, W ready 40 % of cycles | RD 1.000, CS 0.999 | 1 |
+| `test-out` | samples per cycle into the output pass, every format | 8,192 beats in 8,205 cycles, setup after the start included | 2 |
+| `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
+| `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited for a shift word | 0 | |
+| `test-phgen` | pass S2 phasors per cycle on each phase, N_r = 256 | 1.0000 | 1 |
+| `test-spmul` | pass S2 samples per cycle on each lane | 1.000 | 1 |
+| `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
+| `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
+| `test-model` | CS float64 image against the NumPy chain with its own phases, two scenes | 191.9 and 173.6 dB | |
+| top tests | simulation speed | 17,000 to 29,000 cycles per second (CS 2,048 x 2,048 runs CS_SPEED) | |
+
+The RD point and random scenes use an L-band geometry with real migration:
+0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of 1,000 Hz and
+0.6 m cells. Point scenes carry a target near the first and one near the last
+valid range cell besides the measured one. The edge and saturation scenes
+raise the PRF, the centroid scenes use X band, and every top-level test
+prints the largest shift of its scene. The CS scenes are squinted, with a
+centroid of 0.3 PRF, or 1.45 PRF with an ambiguity number of 1.
+
+Timing and layout (ASAP7, 3.0 ns, slow corner before placement unless a
+layout is named):
+
+SYNTH_TABLE
+
+Mutants: the table holds 39 rows (deliberate test bugs) drawn over every
+unit, 30 from the first draw and 9 from the new files of the CS build and
+the power output. M15 is proved equivalent by eqy (`make eqy-M15`, not part
+of CI), and M17 and M38 are waived as equivalent, with the reasons in
+`dv/mutants/eqy/README.rst`. MUTANT_RESULT
 
 ## Known issues
 
