@@ -104,7 +104,7 @@ cores, at most four.
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
 | `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
-| `make formal-ct` | SymbiYosys bounded proof of the corner-turn pass invariant |
+| `make formal-ct`, `make formal-ct-cs` | SymbiYosys bounded proofs of the corner-turn pass invariant, passes A to D and passes S1 and S2 |
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
 OpenROAD-flow-scripts with ASAP7, gcc, Python 3 with NumPy and mpmath.
@@ -135,14 +135,28 @@ RD build, top level:
 | `test-top-power8x8` | 512 x 512 random scene, power uint16 with 8 x 8 looks, every pass compared | bit-exact, 309 of 1,628 pixels saturated, OUT_SAT set | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
-| `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | LARGE_FIGURE | |
+| `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
 | `test-top-read_error` | channel 1 job after a read error stopped the channel 0 job | bit-exact at every pass | |
 | `test-top-abort_reads` | reads outstanding (AR minus last R beats) when ABORT0 lands in pass B while channel 1 ingests | 128; the channel 1 job bit-exact at every pass | at least 128 |
 | top tests | reads in flight at most, 2,048 x 2,048 runs | 229 | at least 128 |
 
 CS build, top level:
 
-CS_TABLE
+| Target | Measure | Result | Requirement |
+| --- | --- | --- | --- |
+| `test-top-cs_point2k` | SQNR of the CS SLC against the float64 model, 2,048 x 2,048 squinted point targets (centroid 0.3 PRF), -35 dB Taylor windows | 133.32 dB | at least 110 dB |
+| `test-top-cs_random2k` | SQNR, 2,048 x 2,048 random scene | 131.73 dB | at least 110 dB |
+| `test-top-cs_point2k` | peak position, range and azimuth | 512.0010 and 770.0009, equal to float64 | within 0.02 cell |
+| `test-top-cs_point2k` | PSLR, range and azimuth | -31.019 and -33.612 dB, equal to float64 | within 0.05 dB, at most -16 dB |
+| `test-top-cs_point2k` | ISLR, range and azimuth | -24.359 and -28.224 dB, equal to float64 | within 0.05 dB, at most -13 dB |
+| `test-top-cs_point2k` | cycles per pixel, whole CS job, read latency 100 to 250 (T, S1, S2, S3) | 1.991 (0.001, 0.502, 1.002, 0.485) | at most 2.8 |
+| `test-top-cs_random2k` | cycles per pixel, whole CS job | 1.991 | at most 2.8 |
+| `test-top-cs_chain` | 1,024 x 1,024 squinted point targets through the stream ports, every pass compared | bit-exact at T, S1 (aux buffer and Doppler centroid sums), S2 and S3; SQNR 135.51 dB | |
+| `test-top-cs_preload` | 512 x 512 random scene, centroid 1.45 PRF, every pass compared | bit-exact | |
+| `test-top-cs_update` | 512 x 512 CS job held after S1, then UPDATE to a centroid of 1.45 PRF (ambiguity 1) | bit-exact at S1, S2 and S3 | |
+| `test-top-cs_ingest` | both channels into CS rings with gaps, duplicates, stalls, a short and a long pulse, P0 of 5,942 and an overflow inside a four-pulse block | rings, status words and counters equal to the model | |
+| `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 128 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
+| `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 
 Units and model:
 
@@ -163,7 +177,7 @@ Units and model:
 | `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
 | `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
 | `test-model` | CS float64 image against the NumPy chain with its own phases, two scenes | 191.9 and 173.6 dB | |
-| top tests | simulation speed | 17,000 to 29,000 cycles per second (CS 2,048 x 2,048 runs CS_SPEED) | |
+| top tests | simulation speed | 17,000 to 29,000 cycles per second (CS 2,048 x 2,048 runs about 14,000) | |
 
 The RD point and random scenes use an L-band geometry with real migration:
 0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of 1,000 Hz and
@@ -176,19 +190,57 @@ centroid of 0.3 PRF, or 1.45 PRF with an ambiguity number of 1.
 Timing and layout (ASAP7, 3.0 ns, slow corner before placement unless a
 layout is named):
 
-SYNTH_TABLE
+Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
+timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
+and timed as one block (`make synth-rd`, `make synth-cs`):
+
+| Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
+| --- | --- | --- | --- | --- |
+| `lip_fft` (each of two) | 303,343 | +1,065.8 ps | 303,013 | +1,058.2 ps |
+| `lip_phgen` | 316,317 | +351.7 ps | 960,715 | +92.4 ps |
+| `lip_rcmc` | 371,339 | +756.8 ps | | |
+| `lip_spmul` | 60,167 | +1,029.0 ps | 111,501 | +1,027.4 ps |
+| `lip_out` | 110,030 | +552.9 ps | 109,823 | +408.2 ps |
+| `lip_ingest` | 64,878 | +1,026.8 ps | 82,516 | +873.2 ps |
+| `lip_seq` | 72,279 | +341.6 ps | 72,219 | +330.7 ps |
+| `lip_ct` | 42,395 | +448.6 ps | 45,215 | +785.3 ps |
+| `lip_dce` | 20,337 | +1,094.8 ps | 19,396 | +1,079.1 ps |
+| `lip_csr` | 12,493 | +533.8 ps | 12,292 | +512.1 ps |
+| `lip_axi` | 11,778 | +746.5 ps | 11,782 | +738.2 ps |
+| `lip_route` | 1,381 | +991.2 ps | 1,377 | +989.8 ps |
+
+The first full-size run found `lip_out` at -199.9 ps, a power sum register
+driving the scale multiplier's whole partial-product array. The sums are now
+registered once more before the multiply, and the figures above are from
+after that change. `make pnr PNR_UNIT=csr` routed `lip_csr` with 0 router
+violations, +132.0 ps worst setup and +26.9 ps worst hold slack over both
+corners (see the known issues for the register map it used).
 
 Mutants: the table holds 39 rows (deliberate test bugs) drawn over every
 unit, 30 from the first draw and 9 from the new files of the CS build and
 the power output. M15 is proved equivalent by eqy (`make eqy-M15`, not part
 of CI), and M17 and M38 are waived as equivalent, with the reasons in
-`dv/mutants/eqy/README.rst`. MUTANT_RESULT
+`dv/mutants/eqy/README.rst`. On the last `make mutants` run
+every other row was caught by its test (39 passed, 0 failed, 29 minutes with
+three rows at a time on the shared machine).
 
 ## Known issues
 
 - `make test-top-large` (a 16,384 x 512 job after a 1,024 x 512 one) runs
-  outside `make test` because it is too long for CI. LARGE_RESULT
-- `make synth` at full size: SYNTH_RESULT
+  outside `make test` because it is too long for CI. It passes bit-exact
+  at every pass of both jobs and took 50 minutes on the shared machine. Both
+  size tests change the size along range only, with 512 pulses, because the
+  scene's aperture needs N_p of at least 512 and 16,384 x 16,384 would take
+  hours.
+- `make synth` at full size: every unit of both builds meets 3.0 ns alone
+  (the table above), but the linked timing of the whole block, which covers
+  the paths between units, had not finished for either build when this was
+  written (yosys took 11 minutes for the RD build and 38 for the CS build
+  with three or four units at a time; OpenSTA on the linked netlists takes
+  longer). The last linked result is from the RD build at `LOG2_N = 10`
+  before RCMC joined pass C: every path into every unit had positive slack,
+  the worst +448.7 ps from the APB ports into `lip_csr`. The CS build's
+  `lip_phgen` (960,715 cells, +92.4 ps) is the largest and slowest unit.
 - `make pnr` has completed one unit, `lip_csr`, with 0 router violations and
   no negative setup or hold slack at either corner (+132.0 ps setup and
   +56.7 ps hold at WC, +26.9 ps hold at BC), in 142 minutes. That run used
@@ -199,8 +251,21 @@ of CI), and M17 and M38 are waived as equivalent, with the reasons in
 - `make coverage` and `make formal` are not in CI yet, although every unit
   now runs at the top level. `make formal-ct` is a bounded proof to depth 40
   of passes A to D (about 27 minutes); pass A does not complete within that
-  depth and no unbounded proof converged. FORMAL_CS
-- CI time: CI_RESULT
+  depth and no unbounded proof converged.
+  `make formal-ct-cs` (passes S1 and S2, bounded at 52 cycles) has passed
+  only to 40 cycles; the run to 52 has not been completed, and no whole S1
+  or S2 pass fits in that depth. The proof of passes A to D watches block 0
+  only, because its watched block is tied to zero by the initial-value
+  setting (the CS proof loads it from a free input).
+- CI time has not been measured on this tree, and it is likely over the
+  limits. A run of `.ci/run` on six cores of the shared machine had passed
+  lint, every unit test and 32 of the 34 top-level tests after 35 minutes
+  when it was stopped by mistake, together with a two-core run
+  (`taskset -c 0,1`) that had passed lint, every unit test and 3 top-level
+  tests after 33 minutes. `make test` now holds four 2,048 x 2,048 runs of
+  10 to 11 minutes each and `make mutants` 39 rows, each of which rebuilds a
+  unit test in both builds, so by that pace two cores would need about two
+  hours, over the 100 minutes aimed at and close to CI's limit of 120.
 - `test-top-point2k` runs without STEP so that it can time the job, and
   passes A and B are overwritten in place by then, so at 2,048 x 2,048 only
   passes C and D are compared exactly with the model. Every pass boundary is
