@@ -191,8 +191,9 @@ Timing and layout (ASAP7, 3.0 ns, slow corner before placement unless a
 layout is named):
 
 Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
-timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
-and timed as one block (`make synth-rd`, `make synth-cs`):
+timed alone with its ports budgeted by `syn/pnr/constraint.sdc`
+(`make synth-rd`, `make synth-cs`; the linked timing of the block is in the
+known issues):
 
 | Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
 | --- | --- | --- | --- | --- |
@@ -259,7 +260,7 @@ three rows at a time on the shared machine).
   setting (the CS proof loads it from a free input).
 - CI time has not been measured on this tree, and it is likely over the
   limits. A run of `.ci/run` on six cores of the shared machine had passed
-  lint, every unit test and 32 of the 34 top-level tests after 35 minutes
+  lint, every unit test and 25 of the 27 top-level tests after 35 minutes
   when it was stopped by mistake, together with a two-core run
   (`taskset -c 0,1`) that had passed lint, every unit test and 3 top-level
   tests after 33 minutes. `make test` now holds four 2,048 x 2,048 runs of
