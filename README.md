@@ -307,3 +307,8 @@ three rows at a time on the shared machine).
   The CS modes that were added inside existing `lip_ct`, `lip_route` and
   `lip_seq` files got no rows of their own, because the table's draws take
   whole files and those files already have rows.
+- Logic written twice that could become one piece: the ingest counters in
+  `lip_ingest_gather` and `lip_ingest_slot`, the compressor tree in
+  `lip_phgen_cs_mul` and `lip_phgen_mul`, the memory helpers in
+  `dv/model/lip_cs.c` and `dv/model/lip_model.c`, and the two corner-turn
+  formal harnesses.
