@@ -175,10 +175,12 @@ both builds timed alone, from +92.4 ps (``lip_phgen`` of the CS build, 960,715
 cells) to over +1 ns for the FFTs. The README lists every unit. The first
 full-size run found ``lip_out`` at -199.9 ps, where one power sum register
 drove the whole partial-product array of the scale multiplier, and one more
-register stage in front of the multiply fixed it. The linked timing of the
-full-size block had not finished for either build. At ``LOG2_N = 10`` the RD
-build before RCMC joined pass C had positive slack on every path into every
-unit, the worst +448.7 ps from the APB ports into ``lip_csr``.
+register stage in front of the multiply fixed it. Linked, the RD block has
+1,690,101 cells and 509 macros with a worst setup slack of +351.7 ps, and the
+CS block 2,032,883 cells and 429 macros with +92.4 ps, both inside
+``lip_phgen``. Every path between units has positive slack, and the worst
+path into any unit comes from the APB ports into ``lip_csr`` (+533.8 ps and
++512.1 ps).
 
 The ``lip_csr`` layout was run at full size, at 20 % utilization and with two
 threads. It ran with the register map of 16 geometry words and no auxiliary

@@ -192,8 +192,7 @@ layout is named):
 
 Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
 timed alone with its ports budgeted by `syn/pnr/constraint.sdc`
-(`make synth-rd`, `make synth-cs`; the linked timing of the block is in the
-known issues):
+(`make synth-rd`, `make synth-cs`):
 
 | Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
 | --- | --- | --- | --- | --- |
@@ -209,8 +208,13 @@ known issues):
 | `lip_csr` | 12,493 | +533.8 ps | 12,292 | +512.1 ps |
 | `lip_axi` | 11,778 | +746.5 ps | 11,782 | +738.2 ps |
 | `lip_route` | 1,381 | +991.2 ps | 1,377 | +989.8 ps |
+| whole block, linked | 1,690,101 cells, 509 macros | +351.7 ps | 2,032,883 cells, 429 macros | +92.4 ps |
+| worst path into any unit from another unit or a port | | +533.8 ps (ports into `lip_csr`) | | +512.1 ps (ports into `lip_csr`) |
 
-The first full-size run found `lip_out` at -199.9 ps, a power sum register
+The linked block times every path between units, and the worst path into
+each unit is printed unit by unit. Yosys took 11 minutes for the RD build and
+38 for the CS build with three or four units at a time, and OpenSTA about 20
+minutes on each linked netlist. The first full-size run found `lip_out` at -199.9 ps, a power sum register
 driving the scale multiplier's whole partial-product array. The sums are now
 registered once more before the multiply, and the figures above are from
 after that change. `make pnr PNR_UNIT=csr` routed `lip_csr` with 0 router
@@ -233,15 +237,6 @@ three rows at a time on the shared machine).
   size tests change the size along range only, with 512 pulses, because the
   scene's aperture needs N_p of at least 512 and 16,384 x 16,384 would take
   hours.
-- `make synth` at full size: every unit of both builds meets 3.0 ns alone
-  (the table above), but the linked timing of the whole block, which covers
-  the paths between units, had not finished for either build when this was
-  written (yosys took 11 minutes for the RD build and 38 for the CS build
-  with three or four units at a time; OpenSTA on the linked netlists takes
-  longer). The last linked result is from the RD build at `LOG2_N = 10`
-  before RCMC joined pass C: every path into every unit had positive slack,
-  the worst +448.7 ps from the APB ports into `lip_csr`. The CS build's
-  `lip_phgen` (960,715 cells, +92.4 ps) is the largest and slowest unit.
 - `make pnr` has completed one unit, `lip_csr`, with 0 router violations and
   no negative setup or hold slack at either corner (+132.0 ps setup and
   +56.7 ps hold at WC, +26.9 ps hold at BC), in 142 minutes. That run used
