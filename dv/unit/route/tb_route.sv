@@ -326,8 +326,8 @@ module tb_route #(
     end
   endtask
 
-  task automatic run_pass(pass_t pass_type, int pct0, int pct1);
-    mul_drive = 0;
+  // Reset the route, clear every record and start one pass
+  task automatic start_pass(pass_t pass_type, int pct0, int pct1, log2n_t log2_nr, log2n_t log2_np);
     foreach (mul_took[i]) mul_took[i].delete();
     sent0.delete();
     sent1.delete();
@@ -337,6 +337,10 @@ module tb_route #(
     back1.delete();
     pairs0.delete();
     pairs1.delete();
+    c_sent.delete();
+    c_rcmc_took.delete();
+    c_spmul_took.delete();
+    c_written.delete();
     ready_pct0 = pct0;
     ready_pct1 = pct1;
     rst_n = 1'b0;
@@ -344,10 +348,16 @@ module tb_route #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     pass_bus.ctl.pass <= pass_type;
-    pass_bus.ctl.prm.log2_np <= 4'd8;
+    pass_bus.ctl.prm.log2_nr <= log2_nr;
+    pass_bus.ctl.prm.log2_np <= log2_np;
     pass_bus.ctl.start <= 1'b1;
     @(posedge clk);
     pass_bus.ctl.start <= 1'b0;
+  endtask
+
+  task automatic run_pass(pass_t pass_type, int pct0, int pct1);
+    mul_drive = 0;
+    start_pass(pass_type, pct0, pct1, 4'd0, 4'd8);
     repeat (40 * BEATS) begin
       @(posedge clk);
       if (pairs0.size() == BEATS) break;
@@ -373,27 +383,7 @@ module tb_route #(
   task automatic run_chain(pass_t pass_type, int pct0, int pct1);
     int beats;
     mul_drive = 1;
-    foreach (mul_took[i]) mul_took[i].delete();
-    sent0.delete();
-    sent1.delete();
-    took0.delete();
-    took1.delete();
-    back0.delete();
-    back1.delete();
-    pairs0.delete();
-    pairs1.delete();
-    ready_pct0 = pct0;
-    ready_pct1 = pct1;
-    rst_n = 1'b0;
-    pass_bus.ctl = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    pass_bus.ctl.pass <= pass_type;
-    pass_bus.ctl.prm.log2_nr <= 4'd9;
-    pass_bus.ctl.prm.log2_np <= 4'd8;
-    pass_bus.ctl.start <= 1'b1;
-    @(posedge clk);
-    pass_bus.ctl.start <= 1'b0;
+    start_pass(pass_type, pct0, pct1, 4'd9, 4'd8);
     repeat (60 * BEATS) begin
       @(posedge clk);
       if (pass_type == PASS_T ? mul_took[0].size() == BEATS : pairs0.size() == BEATS) break;
@@ -423,21 +413,8 @@ module tb_route #(
 
   // The RD build ignores a CS pass
   task automatic run_absent(pass_t pass_type);
-    foreach (mul_took[i]) mul_took[i].delete();
     mul_drive = 1;
-    sent0.delete();
-    took0.delete();
-    took1.delete();
-    ready_pct0 = 100;
-    ready_pct1 = 100;
-    rst_n = 1'b0;
-    pass_bus.ctl = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    pass_bus.ctl.pass <= pass_type;
-    pass_bus.ctl.start <= 1'b1;
-    @(posedge clk);
-    pass_bus.ctl.start <= 1'b0;
+    start_pass(pass_type, 100, 100, 4'd0, 4'd0);
     repeat (200) @(posedge clk);
     check(sent0.size() == 0 && took0.size() == 0 && took1.size() == 0 &&
           mul_took[0].size() == 0, $sformatf("%s: routed in the RD build", pass_type.name()));
@@ -448,24 +425,7 @@ module tb_route #(
     bit rcmc_ok = 1'b1;
     bit spmul_ok = 1'b1;
     bit written_ok = 1'b1;
-    c_sent.delete();
-    c_rcmc_took.delete();
-    c_spmul_took.delete();
-    c_written.delete();
-    took0.delete();
-    took1.delete();
-    back0.delete();
-    back1.delete();
-    ready_pct0 = pct_rcmc;
-    ready_pct1 = pct_spmul;
-    rst_n = 1'b0;
-    pass_bus.ctl = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    pass_bus.ctl.pass <= PASS_C;
-    pass_bus.ctl.start <= 1'b1;
-    @(posedge clk);
-    pass_bus.ctl.start <= 1'b0;
+    start_pass(PASS_C, pct_rcmc, pct_spmul, 4'd0, 4'd0);
     repeat (40 * BEATS) begin
       @(posedge clk);
       if (c_written.size() == BEATS) break;
