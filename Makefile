@@ -9,6 +9,15 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O3 -CFLAGS -O2 -j $(JOBS)
 SIM_ARGS := +verilator+rand+reset+2
 
+# Coverage builds write one data file per simulation into COV_DIR
+COVERAGE ?= 0
+COV_DIR ?= $(BUILD_DIR)/coverage
+ifeq ($(COVERAGE),1)
+VFLAGS_SIM += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(COV_DIR)/sim-$$$$.dat
+$(shell mkdir -p $(COV_DIR))
+endif
+
 UNIT_TESTS :=
 
 .PHONY: all lint test elab mutants synth pnr model clean
