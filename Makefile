@@ -18,9 +18,33 @@ SIM_ARGS += +verilator+coverage+file+$(COV_DIR)/sim-$$$$.dat
 $(shell mkdir -p $(COV_DIR))
 endif
 
-UNIT_TESTS :=
+# Unit tests run for seconds, so their C++ is built for compile time
+UNIT_OPT ?= -O1
+VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT)
 
-.PHONY: all lint test elab mutants synth pnr model clean
+# Every simulation binary depends on this stamp, which changes with the
+# build flags, so a COVERAGE=1 run never reuses a plain binary or back
+SIM_STAMP := $(BUILD_DIR)/sim-flags
+SIM_KEY := $(subst -j $(JOBS),,$(VFLAGS_SIM)) $(UNIT_OPT)
+$(shell mkdir -p $(BUILD_DIR) && { echo '$(SIM_KEY)' | cmp -s - $(SIM_STAMP) || echo '$(SIM_KEY)' > $(SIM_STAMP); })
+
+# Sources that every simulation binary is rebuilt from
+UNIT_DEPS := $(SIM_STAMP) $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/*/*.sv rtl/*/*/*.f \
+	dv/model/*.c dv/model/*.h sw/*.h)
+
+# Generated C++ is often the same from one build to the next, above all in
+# the mutant copies, so it is compiled through ccache. Verilator includes a
+# precompiled header, which ccache only caches with this sloppiness.
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+export CCACHE_BASEDIR ?= /
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+UNIT_TESTS :=
+CI_TARGETS :=
+
+.PHONY: all ci lint lint-rd lint-cs test elab elab-rd elab-cs mutants synth pnr model clean
 all: lint test elab
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -29,15 +53,20 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include syn/syn.mk
 -include tools/mutants.mk
 
-lint:
+lint: lint-rd lint-cs
+
+lint-rd:
 	$(VERILATOR) --lint-only -Wall --top-module lip_top -f rtl/rd.f -GBUILD=0 syn/lint_waivers.vlt
 	slang --top lip_top -f rtl/rd.f -G BUILD=0 --quiet
+
+lint-cs:
 	$(VERILATOR) --lint-only -Wall --top-module lip_top -f rtl/cs.f -GBUILD=1 syn/lint_waivers.vlt
 	slang --top lip_top -f rtl/cs.f -G BUILD=1 --quiet
 
-elab:
-	bash syn/elab.sh rd
-	bash syn/elab.sh cs
+elab: elab-rd elab-cs
+
+elab-rd elab-cs: elab-%:
+	bash syn/elab.sh $*
 
 # Tests listed in the README's known issues run but do not fail the suite
 KNOWN_FAILING :=
@@ -54,6 +83,10 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 	else \
 	  echo "$*: fails, listed as a known issue"; \
 	fi
+
+# Everything CI checks, in one make so that -j packs it. The long top-level
+# runs come first because they set the wall time.
+ci: $(TOP_LONG_TESTS) lint test elab mutants $(CI_TARGETS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,12 +1,20 @@
 # Planted-bug runs: units whose own tests pass join this list
 MUTANT_UNITS ?= common axi csr seq ingest out fft dce rcmc ct route phgen spmul
-MUTANT_PARALLEL ?= 4
+MUTANT_DIR := $(BUILD_DIR)/mutants
+MUTANT_IDS := $(shell python3 tools/mutants.py list $(MUTANT_UNITS))
+MUTANT_VERDICTS := $(MUTANT_IDS:%=$(MUTANT_DIR)/%.verdict)
 
-.PHONY: mutants lint-build
-lint-build:
-	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module lip_top -f rtl/rd.f -GBUILD=0
-	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module lip_top -f rtl/cs.f -GBUILD=1
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
 
-mutants:
-	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit has joined the table yet"; exit 1; fi
-	python3 tools/mutants.py run $(MUTANT_UNITS) --parallel $(MUTANT_PARALLEL)
+# One target per row, so make -j runs the rows next to everything else. The
+# row's own builds join the same jobserver, hence the + on the recipe.
+mutants: $(MUTANT_VERDICTS)
+	@if [ -z "$(MUTANT_IDS)" ]; then echo "mutants: no unit has joined the table yet"; exit 1; fi
+	python3 tools/mutants.py report $(MUTANT_UNITS) --dir $(MUTANT_DIR)
+
+$(MUTANT_IDS:%=mutant-%): mutant-%: $(MUTANT_DIR)/%.verdict
+	@cat $<
+
+$(MUTANT_DIR)/%.verdict: dv/mutants/mutants.tsv tools/mutants.py \
+		$(filter-out $(SIM_STAMP),$(UNIT_DEPS)) $(wildcard dv/unit/*/*)
+	+python3 tools/mutants.py apply $* --dir $(MUTANT_DIR) --jobs $(JOBS)

@@ -145,11 +145,17 @@ def extend(unit, files):
             table.write("\t".join(row) + "\n")
 
 
-def run_one(row, jobs):
+def build_target(test):
+    """Unit test targets test-<name> have their binaries built by build-<name>."""
+    return "build-" + test[len("test-"):]
+
+
+def run_one(row, workdir, jobs):
     ident, unit, _, path, number, old, new, test = row
-    copy = os.path.join(ROOT, "build", "mutants", ident)
+    copy = os.path.join(workdir, ident)
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    skip = {"build", ".git", os.path.basename(os.path.normpath(workdir))}
+    shutil.copytree(ROOT, copy, ignore=lambda _, names: [name for name in names if name in skip])
     target = os.path.join(copy, path)
     lines = open(target).read().split("\n")
     index = int(number) - 1
@@ -157,19 +163,22 @@ def run_one(row, jobs):
         # The line may have moved since the draw; it is gone only if its text is
         matches = [i for i, text in enumerate(lines) if text.strip() == old]
         if len(matches) != 1:
-            return ident, "line gone"
+            return "line gone"
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     open(target, "w").write("\n".join(lines))
-    log = os.path.join(copy, "mutant.log")
-    with open(log, "w") as out:
-        lint = subprocess.run(["make", "-C", copy, "lint-build"], stdout=out, stderr=out)
-        if lint.returncode != 0:
-            return ident, "does not build"
-        test_run = subprocess.run(["make", "-C", copy, test, f"JOBS={jobs}",
-                                   f"BUILD_DIR={copy}/build"], stdout=out, stderr=out)
-    return ident, "killed" if test_run.returncode != 0 else "SURVIVED"
+
+    # The build and the run are separate steps, so a mutant that does not
+    # compile is never counted as killed. Coverage stays off in the copies.
+    settings = [f"BUILD_DIR={copy}/build", f"JOBS={jobs}", "COVERAGE=0"]
+    with open(os.path.join(copy, "mutant.log"), "w") as out:
+        build = subprocess.run(["make", "-C", copy, build_target(test)] + settings,
+                               stdout=out, stderr=out)
+        if build.returncode != 0:
+            return "does not build"
+        test_run = subprocess.run(["make", "-C", copy, test] + settings, stdout=out, stderr=out)
+    return "killed" if test_run.returncode != 0 else "SURVIVED"
 
 
 def equivalents():
@@ -178,32 +187,65 @@ def equivalents():
     return {line.split("\t")[0]: line.split("\t")[1] for line in lines if line.strip()}
 
 
-def run(units, parallel, ids=None):
-    rows = [row for row in read_table() if row[1] in units and (not ids or row[0] in ids)]
+def selected(units, ids=None):
+    return [row for row in read_table() if row[1] in units and (not ids or row[0] in ids)]
+
+
+def verdict_path(workdir, ident):
+    return os.path.join(workdir, ident + ".verdict")
+
+
+def apply(ident, workdir, jobs):
+    """Run one row and keep its verdict in a file for report."""
+    rows = [row for row in read_table() if row[0] == ident]
+    if len(rows) != 1:
+        sys.exit(f"{ident}: not one row of the table")
+    os.makedirs(workdir, exist_ok=True)
+    verdict = run_one(rows[0], workdir, jobs)
+    with open(verdict_path(workdir, ident), "w") as out:
+        out.write(verdict + "\n")
+    print(f"{ident}: {verdict}")
+    return 0
+
+
+def report(units, workdir, ids=None):
+    rows = selected(units, ids)
     if not rows:
         sys.exit("no mutant rows for " + " ".join(units))
-    with ThreadPoolExecutor(parallel) as pool:
-        results = list(pool.map(lambda row: run_one(row, 2), rows))
     # Survivors shown equivalent (by eqy, or waived with a reason) do not fail the run
     known = equivalents()
     survivors = 0
-    for ident, verdict in results:
+    for row in rows:
+        ident = row[0]
+        path = verdict_path(workdir, ident)
+        verdict = open(path).read().strip() if os.path.exists(path) else "not run"
         if verdict == "SURVIVED" and ident in known:
             verdict = f"survived, {known[ident]}"
         else:
             survivors += verdict != "killed"
         print(f"{ident}: {verdict}")
-    print(f"mutants: {len(results) - survivors} passed, {survivors} failed")
+    print(f"mutants: {len(rows) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
+
+
+def run(units, parallel, workdir, ids=None):
+    rows = selected(units, ids)
+    if not rows:
+        sys.exit("no mutant rows for " + " ".join(units))
+    with ThreadPoolExecutor(parallel) as pool:
+        list(pool.map(lambda row: apply(row[0], workdir, 2), rows))
+    return report(units, workdir, ids)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "extend", "run"])
+    parser.add_argument("action", choices=["draw", "extend", "run", "apply", "report", "list"])
     parser.add_argument("units", nargs="+")
     parser.add_argument("--files", nargs="+", default=[])
     parser.add_argument("--ids", nargs="+", default=[])
     parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--dir", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.units)
@@ -213,7 +255,14 @@ def main():
             sys.exit("extend takes one unit and its new files")
         extend(args.units[0], args.files)
         return 0
-    return run(args.units, args.parallel, args.ids)
+    if args.action == "list":
+        print(" ".join(row[0] for row in selected(args.units)))
+        return 0
+    if args.action == "apply":
+        return apply(args.units[0], os.path.abspath(args.dir), args.jobs)
+    if args.action == "report":
+        return report(args.units, os.path.abspath(args.dir), args.ids)
+    return run(args.units, args.parallel, os.path.abspath(args.dir), args.ids)
 
 
 if __name__ == "__main__":

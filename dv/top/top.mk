@@ -5,8 +5,7 @@ TB_SV := $(addprefix dv/top/,tb_pkg.sv tb_apb.sv tb_axi_mem.sv tb_digitizer.sv t
 TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_scene.c tb_ingest.c tb_cs.c)
 TB_MODEL_C := $(filter-out %_test.c %_check.c,$(wildcard dv/model/*.c))
 TB_LIB := $(TB_BUILD)/libtb.a
-TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) \
-	$(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/*/*.sv)
+TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) $(UNIT_DEPS)
 
 # Verilator builds C++, so the C side is compiled on its own. The model must
 # round every operation, so contraction into FMA is off.
@@ -117,3 +116,7 @@ $(eval $(call TB_CS_TEST,cs_update,28))
 .PHONY: tb tb-cs
 tb: $(TB_BIN)
 tb-cs: $(TB_CS_BIN)
+
+# The longest runs, which CI starts first
+TOP_LONG_TESTS := test-top-point2k test-top-random2k test-top-cs_point2k test-top-cs_random2k \
+	test-top-sizes

@@ -2,12 +2,15 @@
 # error responses
 AXI_BUILD := $(BUILD_DIR)/unit-axi
 
-.PHONY: test-axi
+.PHONY: build-axi test-axi
 UNIT_TESTS += test-axi
+build-axi: $(AXI_BUILD)/tb_axi
 
-test-axi:
+$(AXI_BUILD)/tb_axi: $(UNIT_DEPS) $(wildcard dv/unit/axi/*)
 	@mkdir -p $(AXI_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) -Mdir $(AXI_BUILD) --top-module tb_axi -o tb_axi \
+	$(VERILATOR) $(VFLAGS_UNIT) -Mdir $(AXI_BUILD) --top-module tb_axi -o tb_axi \
 		rtl/lip_pkg.sv rtl/if/lip_wr_if.sv rtl/if/lip_rd_if.sv rtl/if/lip_evt_if.sv \
 		-f rtl/common/files.f -f rtl/axi/files.f dv/unit/axi/tb_axi.sv > $(AXI_BUILD)/build.log
-	$(AXI_BUILD)/tb_axi $(SIM_ARGS)
+
+test-axi: $(AXI_BUILD)/tb_axi
+	$< $(SIM_ARGS)

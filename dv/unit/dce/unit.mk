@@ -2,20 +2,21 @@
 DCE_BUILD := $(BUILD_DIR)/unit-dce
 DCE_SOURCES := rtl/lip_pkg.sv rtl/if/lip_pass_if.sv rtl/if/lip_raw_if.sv rtl/if/lip_wr_if.sv \
 	-f rtl/common/files.f -f rtl/dce/files.f -f rtl/dce/chk.f dv/unit/dce/tb_dce.sv
-DCE_DEPS := $(wildcard rtl/lip_pkg.sv rtl/if/*.sv rtl/common/*.sv rtl/dce/* dv/unit/dce/*)
+DCE_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/dce/*)
 
-.PHONY: test-dce test-dce-rd test-dce-cs
+.PHONY: build-dce test-dce test-dce-rd test-dce-cs
 UNIT_TESTS += test-dce
+build-dce: $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs
 test-dce: test-dce-rd test-dce-cs
 
 $(DCE_BUILD)/Vtb_dce: $(DCE_DEPS)
 	@mkdir -p $(DCE_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --top-module tb_dce --Mdir $(DCE_BUILD)/obj -o ../Vtb_dce \
+	$(VERILATOR) $(VFLAGS_UNIT) --top-module tb_dce --Mdir $(DCE_BUILD)/obj -o ../Vtb_dce \
 		$(DCE_SOURCES) $(ROOT)/dv/unit/dce/dce_dpi.c
 
 $(DCE_BUILD)/Vtb_dce_cs: $(DCE_DEPS)
 	@mkdir -p $(DCE_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --top-module tb_dce -GBUILD=1 --Mdir $(DCE_BUILD)/obj-cs -o ../Vtb_dce_cs \
+	$(VERILATOR) $(VFLAGS_UNIT) --top-module tb_dce -GBUILD=1 --Mdir $(DCE_BUILD)/obj-cs -o ../Vtb_dce_cs \
 		$(DCE_SOURCES) $(ROOT)/dv/unit/dce/dce_dpi.c
 
 test-dce-rd: $(DCE_BUILD)/Vtb_dce

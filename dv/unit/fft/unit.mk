@@ -3,11 +3,11 @@ FFT_BUILD := $(BUILD_DIR)/unit-fft
 FFT_SOURCES := rtl/lip_pkg.sv -f rtl/tables/files.f rtl/if/lip_stream_if.sv \
 	-f rtl/common/files.f -f rtl/fft/files.f dv/unit/fft/tb_fft.sv
 FFT_C := dv/unit/fft/fft_dpi.c dv/model/lip_fft.c dv/model/lip_fp.c
-FFT_DEPS := $(wildcard rtl/*.sv rtl/common/*.sv rtl/fft/*.sv rtl/tables/*.sv dv/unit/fft/*.sv) \
-	$(FFT_BUILD)/libfftref.a
+FFT_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/fft/*) $(FFT_BUILD)/libfftref.a
 
-.PHONY: test-fft
+.PHONY: build-fft test-fft
 UNIT_TESTS += test-fft
+build-fft: $(FFT_BUILD)/Vtb_fft
 
 # The model is C, and Verilator would build it as C++
 $(FFT_BUILD)/libfftref.a: $(FFT_C) $(wildcard dv/model/*.h)
@@ -18,8 +18,8 @@ $(FFT_BUILD)/libfftref.a: $(FFT_C) $(wildcard dv/model/*.h)
 	ar rcs $@ $(FFT_BUILD)/ref/*.o
 
 $(FFT_BUILD)/Vtb_fft: $(FFT_DEPS)
-	$(VERILATOR) $(VFLAGS_SIM) --top-module tb_fft --Mdir $(FFT_BUILD)/obj -o ../Vtb_fft \
-		-CFLAGS -O1 $(FFT_SOURCES) $(FFT_BUILD)/libfftref.a -LDFLAGS -lm
+	$(VERILATOR) $(VFLAGS_UNIT) --top-module tb_fft --Mdir $(FFT_BUILD)/obj -o ../Vtb_fft \
+		$(FFT_SOURCES) $(FFT_BUILD)/libfftref.a -LDFLAGS -lm
 
 test-fft: $(FFT_BUILD)/Vtb_fft
 	cd $(FFT_BUILD) && ./Vtb_fft $(SIM_ARGS) $(if $(SLOW),+slow=1)

@@ -2,20 +2,25 @@
 INGEST_BUILD := $(BUILD_DIR)/unit-ingest
 INGEST_TB := dv/unit/ingest/tb_ingest_model_pkg.sv dv/unit/ingest/tb_axi_wr_mem.sv dv/unit/ingest/tb_ingest_order.sv dv/unit/ingest/tb_digitizer.sv dv/unit/ingest/tb_ingest.sv
 INGEST_SOURCES := rtl/lip_pkg.sv rtl/if/*.sv -f rtl/common/files.f -f rtl/ingest/files.f $(INGEST_TB)
+INGEST_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/ingest/*)
 
-.PHONY: test-ingest test-ingest-rd test-ingest-cs
+.PHONY: build-ingest test-ingest test-ingest-rd test-ingest-cs
+UNIT_TESTS += test-ingest
+build-ingest: $(INGEST_BUILD)/obj/Vtb_ingest $(INGEST_BUILD)/obj-cs/Vtb_ingest
 test-ingest: test-ingest-rd test-ingest-cs
 
-test-ingest-rd:
-	mkdir -p $(INGEST_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps -CFLAGS -O0 --top-module tb_ingest -Mdir $(INGEST_BUILD)/obj \
+$(INGEST_BUILD)/obj/Vtb_ingest: $(INGEST_DEPS)
+	@mkdir -p $(INGEST_BUILD)
+	$(VERILATOR) $(VFLAGS_UNIT) --timescale 1ns/1ps --top-module tb_ingest -Mdir $(@D) \
 		$(INGEST_SOURCES)
-	$(INGEST_BUILD)/obj/Vtb_ingest $(SIM_ARGS) $(if $(filter 1,$(SLOW)),+batches=200)
 
-test-ingest-cs:
-	mkdir -p $(INGEST_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps -CFLAGS -O0 --top-module tb_ingest -GBUILD=1 -Mdir $(INGEST_BUILD)/obj-cs \
+$(INGEST_BUILD)/obj-cs/Vtb_ingest: $(INGEST_DEPS)
+	@mkdir -p $(INGEST_BUILD)
+	$(VERILATOR) $(VFLAGS_UNIT) --timescale 1ns/1ps --top-module tb_ingest -GBUILD=1 -Mdir $(@D) \
 		$(INGEST_SOURCES)
-	$(INGEST_BUILD)/obj-cs/Vtb_ingest $(SIM_ARGS) $(if $(filter 1,$(SLOW)),+batches=200)
 
-UNIT_TESTS += test-ingest
+test-ingest-rd: $(INGEST_BUILD)/obj/Vtb_ingest
+	$< $(SIM_ARGS) $(if $(filter 1,$(SLOW)),+batches=200)
+
+test-ingest-cs: $(INGEST_BUILD)/obj-cs/Vtb_ingest
+	$< $(SIM_ARGS) $(if $(filter 1,$(SLOW)),+batches=200)

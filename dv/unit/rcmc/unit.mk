@@ -3,15 +3,14 @@ RCMC_BUILD := $(BUILD_DIR)/unit-rcmc
 RCMC_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_pass_if.sv \
 	rtl/if/lip_shift_if.sv rtl/if/lip_evt_if.sv -f rtl/common/files.f \
 	-f rtl/rcmc/files.f -f rtl/rcmc/chk.f dv/unit/rcmc/tb_rcmc.sv
-RCMC_DEPS := $(wildcard rtl/lip_pkg.sv rtl/if/*.sv rtl/common/*.sv rtl/tables/lip_interp_pkg.sv \
-	rtl/rcmc/* dv/unit/rcmc/* dv/model/lip_fp.* dv/model/lip_interp_table.h)
 
-.PHONY: test-rcmc
+.PHONY: build-rcmc test-rcmc
 UNIT_TESTS += test-rcmc
+build-rcmc: $(RCMC_BUILD)/Vtb_rcmc
 
-$(RCMC_BUILD)/Vtb_rcmc: $(RCMC_DEPS)
+$(RCMC_BUILD)/Vtb_rcmc: $(UNIT_DEPS) $(wildcard dv/unit/rcmc/*)
 	@mkdir -p $(RCMC_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --top-module tb_rcmc --Mdir $(RCMC_BUILD)/obj -o ../Vtb_rcmc \
+	$(VERILATOR) $(VFLAGS_UNIT) --top-module tb_rcmc --Mdir $(RCMC_BUILD)/obj -o ../Vtb_rcmc \
 		-CFLAGS -I$(ROOT)/dv/model $(RCMC_SOURCES) \
 		$(ROOT)/dv/unit/rcmc/rcmc_ref.c $(ROOT)/dv/model/lip_fp.c > $(RCMC_BUILD)/build.log
 

@@ -2,20 +2,25 @@
 SEQ_BUILD := $(BUILD_DIR)/unit-seq
 SEQ_SOURCES := rtl/lip_pkg.sv rtl/if/lip_job_if.sv rtl/if/lip_pass_if.sv rtl/if/lip_evt_if.sv \
 	rtl/if/lip_ingest_if.sv $(shell cat rtl/seq/files.f rtl/seq/chk.f) dv/unit/seq/tb_seq.sv
+SEQ_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/seq/*)
 
-.PHONY: test-seq test-seq-rd test-seq-cs
+.PHONY: build-seq test-seq test-seq-rd test-seq-cs
+UNIT_TESTS += test-seq
+build-seq: $(SEQ_BUILD)/tb_seq $(SEQ_BUILD)-cs/tb_seq
 test-seq: test-seq-rd test-seq-cs
 
-test-seq-rd:
-	mkdir -p $(SEQ_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps -CFLAGS -O0 --top-module tb_seq -GBUILD=0 -Mdir $(SEQ_BUILD) -o tb_seq $(SEQ_SOURCES) \
-		>$(SEQ_BUILD)/build.log 2>&1 || { tail -40 $(SEQ_BUILD)/build.log; exit 1; }
-	$(SEQ_BUILD)/tb_seq $(SIM_ARGS)
+$(SEQ_BUILD)/tb_seq: $(SEQ_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_UNIT) --timescale 1ns/1ps --top-module tb_seq -GBUILD=0 -Mdir $(@D) -o tb_seq $(SEQ_SOURCES) \
+		>$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-test-seq-cs:
-	mkdir -p $(SEQ_BUILD)-cs
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps -CFLAGS -O0 --top-module tb_seq -GBUILD=1 -Mdir $(SEQ_BUILD)-cs -o tb_seq $(SEQ_SOURCES) \
-		>$(SEQ_BUILD)-cs/build.log 2>&1 || { tail -40 $(SEQ_BUILD)-cs/build.log; exit 1; }
-	$(SEQ_BUILD)-cs/tb_seq $(SIM_ARGS)
+$(SEQ_BUILD)-cs/tb_seq: $(SEQ_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_UNIT) --timescale 1ns/1ps --top-module tb_seq -GBUILD=1 -Mdir $(@D) -o tb_seq $(SEQ_SOURCES) \
+		>$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-UNIT_TESTS += test-seq
+test-seq-rd: $(SEQ_BUILD)/tb_seq
+	$< $(SIM_ARGS)
+
+test-seq-cs: $(SEQ_BUILD)-cs/tb_seq
+	$< $(SIM_ARGS)

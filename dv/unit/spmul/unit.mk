@@ -4,22 +4,27 @@ SPMUL_CS_BUILD := $(BUILD_DIR)/unit-spmul-cs
 SPMUL_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_phasor_if.sv \
 	rtl/if/lip_pass_if.sv -f rtl/common/files.f -f rtl/spmul/files.f \
 	dv/unit/spmul/tb_spmul.sv dv/unit/spmul/spmul_dpi.c dv/model/lip_fp.c
+SPMUL_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/spmul/*)
 
-.PHONY: test-spmul test-spmul-rd test-spmul-cs
+.PHONY: build-spmul test-spmul test-spmul-rd test-spmul-cs
 UNIT_TESTS += test-spmul
-
+build-spmul: $(SPMUL_BUILD)/tb_spmul $(SPMUL_CS_BUILD)/tb_spmul
 test-spmul: test-spmul-rd test-spmul-cs
 
-test-spmul-rd:
+$(SPMUL_BUILD)/tb_spmul: $(SPMUL_DEPS)
 	@mkdir -p $(SPMUL_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) -Mdir $(SPMUL_BUILD) --top-module tb_spmul -o tb_spmul \
+	$(VERILATOR) $(VFLAGS_UNIT) -Mdir $(SPMUL_BUILD) --top-module tb_spmul -o tb_spmul \
 		-CFLAGS -I$(ROOT)/dv/model +incdir+dv/unit/spmul \
 		$(SPMUL_SOURCES) > $(SPMUL_BUILD)/build.log
-	$(SPMUL_BUILD)/tb_spmul $(SIM_ARGS)
 
-test-spmul-cs:
+$(SPMUL_CS_BUILD)/tb_spmul: $(SPMUL_DEPS)
 	@mkdir -p $(SPMUL_CS_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) -Mdir $(SPMUL_CS_BUILD) --top-module tb_spmul -o tb_spmul \
+	$(VERILATOR) $(VFLAGS_UNIT) -Mdir $(SPMUL_CS_BUILD) --top-module tb_spmul -o tb_spmul \
 		-GBUILD=1 -CFLAGS -I$(ROOT)/dv/model +incdir+dv/unit/spmul \
 		$(SPMUL_SOURCES) > $(SPMUL_CS_BUILD)/build.log
-	$(SPMUL_CS_BUILD)/tb_spmul $(SIM_ARGS)
+
+test-spmul-rd: $(SPMUL_BUILD)/tb_spmul
+	$< $(SIM_ARGS)
+
+test-spmul-cs: $(SPMUL_CS_BUILD)/tb_spmul
+	$< $(SIM_ARGS)

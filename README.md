@@ -88,18 +88,30 @@ arithmetic, FFT, phase path, interpolation, chirp scaling and detected power),
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint && make -j4 test JOBS=2 && make elab && make mutants
+make -k -j$(nproc) ci JOBS=2
 ```
 
-`.ci/run` sets the `-j` of `make test` and `MUTANT_PARALLEL` to the number of
-cores, at most four.
+`make ci` runs lint, test, elab and mutants in one make, so that `-j` packs
+them onto the cores. The 2,048 x 2,048 runs and `test-top-sizes` are started
+first because they set the wall time. `JOBS` is the `-j` of each Verilator
+C++ build. With `-k` every check runs to its verdict even after one has
+failed.
+
+Every unit test is split into a build step (`build-<unit>`) and a run step
+(`test-<unit>`), and unit binaries are compiled at `UNIT_OPT` (`-O1`), which
+is quicker overall than `-O2` for runs of a few seconds. The top-level
+testbench stays at `-O2`. C++ is compiled through ccache with its cache in
+`build/ccache`, because the mutant copies regenerate mostly the same files.
+A change of the simulation flags, such as `COVERAGE=1`, rebuilds every
+binary.
 
 | Target | What it does |
 | --- | --- |
+| `make ci` | lint, test, elab and mutants, the checks of CI |
 | `make lint` | Verilator `-Wall` and slang on the RD and CS builds, waivers in `syn/lint_waivers.vlt` with reasons |
 | `make test` | every unit test (`test-<unit>`, in both builds where the unit has a `BUILD` parameter), the model checks (`test-model`) and the top-level tests (`test-top-<name>`, the `test-top-cs_*` tests on a second testbench build with `BUILD = 1`) |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net, in both builds |
-| `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test |
+| `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test (`make mutant-M07` for one row). A row whose unit test does not build is reported as such, never as killed |
 | `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
