@@ -19,7 +19,7 @@ $(shell mkdir -p $(COV_DIR))
 endif
 
 # Unit tests run for seconds, so their C++ is built for compile time
-UNIT_OPT ?= -O1
+UNIT_OPT ?= -O0
 VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT)
 
 # Every simulation binary depends on this stamp, which changes with the

@@ -17,8 +17,9 @@ $(FFT_BUILD)/libfftref.a: $(FFT_C) $(wildcard dv/model/*.h)
 	done
 	ar rcs $@ $(FFT_BUILD)/ref/*.o
 
+# The 16,384-point transforms run long enough for -O1 to pay for itself
 $(FFT_BUILD)/Vtb_fft: $(FFT_DEPS)
-	$(VERILATOR) $(VFLAGS_UNIT) --top-module tb_fft --Mdir $(FFT_BUILD)/obj -o ../Vtb_fft \
+	$(VERILATOR) $(VFLAGS_UNIT) -CFLAGS -O1 --top-module tb_fft --Mdir $(FFT_BUILD)/obj -o ../Vtb_fft \
 		$(FFT_SOURCES) $(FFT_BUILD)/libfftref.a -LDFLAGS -lm
 
 test-fft: $(FFT_BUILD)/Vtb_fft
