@@ -22,8 +22,9 @@ endif
 UNIT_OPT ?= -O0
 VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT)
 
-# Every simulation binary depends on this stamp, which changes with the
-# build flags, so a COVERAGE=1 run never reuses a plain binary or back
+# Every simulation binary depends on this stamp, which is rewritten when the
+# build flags change. A COVERAGE=1 run then rebuilds instead of reusing plain
+# binaries, and the other way round.
 SIM_STAMP := $(BUILD_DIR)/sim-flags
 SIM_KEY := $(subst -j $(JOBS),,$(VFLAGS_SIM)) $(UNIT_OPT)
 $(shell mkdir -p $(BUILD_DIR) && { echo '$(SIM_KEY)' | cmp -s - $(SIM_STAMP) || echo '$(SIM_KEY)' > $(SIM_STAMP); })
