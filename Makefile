@@ -43,6 +43,7 @@ export CCACHE_NOHASHDIR ?= 1
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 UNIT_TESTS :=
+UNIT_BINS :=
 CI_TARGETS :=
 
 .PHONY: all ci lint lint-rd lint-cs test elab elab-rd elab-cs mutants synth pnr model clean
@@ -88,6 +89,14 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 # Everything CI checks, in one make so that -j packs it. The long top-level
 # runs come first because they set the wall time.
 ci: $(TOP_LONG_TESTS) lint test elab mutants $(CI_TARGETS)
+
+# Make queues jobs in the order it first meets them and appends a target
+# only once its prerequisites are done, which would start the long runs
+# last. In CI the unit builds and mutant rows therefore wait for the two
+# testbench builds.
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+$(UNIT_BINS) $(MUTANT_VERDICTS): | $(TB_BIN) $(TB_CS_BIN)
+endif
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -4,7 +4,9 @@ AXI_BUILD := $(BUILD_DIR)/unit-axi
 
 .PHONY: build-axi test-axi
 UNIT_TESTS += test-axi
-build-axi: $(AXI_BUILD)/tb_axi
+AXI_BINS := $(AXI_BUILD)/tb_axi
+UNIT_BINS += $(AXI_BINS)
+build-axi: $(AXI_BINS)
 
 $(AXI_BUILD)/tb_axi: $(UNIT_DEPS) $(wildcard dv/unit/axi/*)
 	@mkdir -p $(AXI_BUILD)

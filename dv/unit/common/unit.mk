@@ -7,6 +7,7 @@ COMMON_BINS := $(addprefix $(COMMON_BUILD)/,fp/tb_fp queue/tb_queue ram/tb_ram r
 
 .PHONY: build-common test-common
 UNIT_TESTS += test-common
+UNIT_BINS += $(COMMON_BINS)
 build-common: $(COMMON_BINS)
 
 $(COMMON_BUILD)/fp/tb_fp: $(COMMON_DEPS)

@@ -5,7 +5,9 @@ CSR_SOURCES := rtl/lip_pkg.sv rtl/if/lip_apb_if.sv rtl/if/lip_job_if.sv rtl/if/l
 
 .PHONY: build-csr test-csr
 UNIT_TESTS += test-csr
-build-csr: $(CSR_BUILD)/tb_csr
+CSR_BINS := $(CSR_BUILD)/tb_csr
+UNIT_BINS += $(CSR_BINS)
+build-csr: $(CSR_BINS)
 
 $(CSR_BUILD)/tb_csr: $(UNIT_DEPS) $(wildcard dv/unit/csr/*)
 	@mkdir -p $(CSR_BUILD)

@@ -6,7 +6,9 @@ CT_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/ct/*)
 
 .PHONY: build-ct test-ct test-ct-rd test-ct-cs
 UNIT_TESTS += test-ct
-build-ct: $(CT_BUILD)/obj/tb_ct $(CT_BUILD)/obj-cs/tb_ct
+CT_BINS := $(CT_BUILD)/obj/tb_ct $(CT_BUILD)/obj-cs/tb_ct
+UNIT_BINS += $(CT_BINS)
+build-ct: $(CT_BINS)
 test-ct: test-ct-rd test-ct-cs
 
 $(CT_BUILD)/obj/tb_ct: $(CT_DEPS)

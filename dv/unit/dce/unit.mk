@@ -6,7 +6,9 @@ DCE_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/dce/*)
 
 .PHONY: build-dce test-dce test-dce-rd test-dce-cs
 UNIT_TESTS += test-dce
-build-dce: $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs
+DCE_BINS := $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs
+UNIT_BINS += $(DCE_BINS)
+build-dce: $(DCE_BINS)
 test-dce: test-dce-rd test-dce-cs
 
 $(DCE_BUILD)/Vtb_dce: $(DCE_DEPS)

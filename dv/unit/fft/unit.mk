@@ -7,7 +7,9 @@ FFT_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/fft/*) $(FFT_BUILD)/libfftref.a
 
 .PHONY: build-fft test-fft
 UNIT_TESTS += test-fft
-build-fft: $(FFT_BUILD)/Vtb_fft
+FFT_BINS := $(FFT_BUILD)/Vtb_fft
+UNIT_BINS += $(FFT_BINS)
+build-fft: $(FFT_BINS)
 
 # The model is C, and Verilator would build it as C++
 $(FFT_BUILD)/libfftref.a: $(FFT_C) $(wildcard dv/model/*.h)

@@ -6,7 +6,9 @@ INGEST_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/ingest/*)
 
 .PHONY: build-ingest test-ingest test-ingest-rd test-ingest-cs
 UNIT_TESTS += test-ingest
-build-ingest: $(INGEST_BUILD)/obj/Vtb_ingest $(INGEST_BUILD)/obj-cs/Vtb_ingest
+INGEST_BINS := $(INGEST_BUILD)/obj/Vtb_ingest $(INGEST_BUILD)/obj-cs/Vtb_ingest
+UNIT_BINS += $(INGEST_BINS)
+build-ingest: $(INGEST_BINS)
 test-ingest: test-ingest-rd test-ingest-cs
 
 $(INGEST_BUILD)/obj/Vtb_ingest: $(INGEST_DEPS)

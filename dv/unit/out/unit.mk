@@ -4,7 +4,9 @@ OUT_TB := dv/unit/ingest/tb_axi_wr_mem.sv dv/unit/out/tb_out.sv dv/unit/out/out_
 
 .PHONY: build-out test-out
 UNIT_TESTS += test-out
-build-out: $(OUT_BUILD)/obj/Vtb_out
+OUT_BINS := $(OUT_BUILD)/obj/Vtb_out
+UNIT_BINS += $(OUT_BINS)
+build-out: $(OUT_BINS)
 
 $(OUT_BUILD)/obj/Vtb_out: $(UNIT_DEPS) $(wildcard dv/unit/out/* dv/unit/ingest/tb_axi_wr_mem.sv)
 	@mkdir -p $(OUT_BUILD)

@@ -9,7 +9,9 @@ PHGEN_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/phgen/*)
 
 .PHONY: build-phgen test-phgen test-phgen-rd test-phgen-cs
 UNIT_TESTS += test-phgen
-build-phgen: $(PHGEN_BUILD)/tb_phgen $(PHGEN_CS_BUILD)/tb_phgen
+PHGEN_BINS := $(PHGEN_BUILD)/tb_phgen $(PHGEN_CS_BUILD)/tb_phgen
+UNIT_BINS += $(PHGEN_BINS)
+build-phgen: $(PHGEN_BINS)
 test-phgen: test-phgen-rd test-phgen-cs
 
 $(PHGEN_BUILD)/tb_phgen: $(PHGEN_DEPS)

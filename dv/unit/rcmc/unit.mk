@@ -6,7 +6,9 @@ RCMC_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_pass_if.sv \
 
 .PHONY: build-rcmc test-rcmc
 UNIT_TESTS += test-rcmc
-build-rcmc: $(RCMC_BUILD)/Vtb_rcmc
+RCMC_BINS := $(RCMC_BUILD)/Vtb_rcmc
+UNIT_BINS += $(RCMC_BINS)
+build-rcmc: $(RCMC_BINS)
 
 $(RCMC_BUILD)/Vtb_rcmc: $(UNIT_DEPS) $(wildcard dv/unit/rcmc/*)
 	@mkdir -p $(RCMC_BUILD)

@@ -6,7 +6,9 @@ ROUTE_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/route/*)
 
 .PHONY: build-route test-route test-route-rd test-route-cs
 UNIT_TESTS += test-route
-build-route: $(ROUTE_BUILD)/tb_route $(ROUTE_BUILD)-cs/tb_route
+ROUTE_BINS := $(ROUTE_BUILD)/tb_route $(ROUTE_BUILD)-cs/tb_route
+UNIT_BINS += $(ROUTE_BINS)
+build-route: $(ROUTE_BINS)
 test-route: test-route-rd test-route-cs
 
 $(ROUTE_BUILD)/tb_route: $(ROUTE_DEPS)

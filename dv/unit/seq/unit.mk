@@ -6,7 +6,9 @@ SEQ_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/seq/*)
 
 .PHONY: build-seq test-seq test-seq-rd test-seq-cs
 UNIT_TESTS += test-seq
-build-seq: $(SEQ_BUILD)/tb_seq $(SEQ_BUILD)-cs/tb_seq
+SEQ_BINS := $(SEQ_BUILD)/tb_seq $(SEQ_BUILD)-cs/tb_seq
+UNIT_BINS += $(SEQ_BINS)
+build-seq: $(SEQ_BINS)
 test-seq: test-seq-rd test-seq-cs
 
 $(SEQ_BUILD)/tb_seq: $(SEQ_DEPS)

@@ -8,7 +8,9 @@ SPMUL_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/spmul/*)
 
 .PHONY: build-spmul test-spmul test-spmul-rd test-spmul-cs
 UNIT_TESTS += test-spmul
-build-spmul: $(SPMUL_BUILD)/tb_spmul $(SPMUL_CS_BUILD)/tb_spmul
+SPMUL_BINS := $(SPMUL_BUILD)/tb_spmul $(SPMUL_CS_BUILD)/tb_spmul
+UNIT_BINS += $(SPMUL_BINS)
+build-spmul: $(SPMUL_BINS)
 test-spmul: test-spmul-rd test-spmul-cs
 
 $(SPMUL_BUILD)/tb_spmul: $(SPMUL_DEPS)
