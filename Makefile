@@ -86,17 +86,18 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 	  echo "$*: fails, listed as a known issue"; \
 	fi
 
-# Everything CI checks, in one make so that -j packs it. The long top-level
-# runs come first because they set the wall time.
-ci: $(TOP_LONG_TESTS) lint test elab mutants $(CI_TARGETS)
+# Everything CI checks. Make starts jobs in the order it meets them, but a
+# job whose prerequisites finish later joins the end of the queue, so the
+# testbenches are built by a make of their own first. The long top-level
+# runs then start ahead of the rest.
+.PHONY: ci-checks
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory tb tb-cs lint || status=1; \
+	$(MAKE) --no-print-directory ci-checks || status=1; \
+	exit $$status
 
-# Make queues jobs in the order it first meets them and appends a target
-# only once its prerequisites are done, which would start the long runs
-# last. In CI the unit builds and mutant rows therefore wait for the two
-# testbench builds.
-ifneq ($(filter ci,$(MAKECMDGOALS)),)
-$(UNIT_BINS) $(MUTANT_VERDICTS): | $(TB_BIN) $(TB_CS_BIN)
-endif
+ci-checks: $(TOP_LONG_TESTS) test elab mutants $(CI_TARGETS)
 
 clean:
 	rm -rf $(BUILD_DIR)

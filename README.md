@@ -91,10 +91,11 @@ The test command, which CI runs through `.ci/run`, is
 make -k -j$(nproc) ci JOBS=2
 ```
 
-`make ci` runs lint, test, elab and mutants in one make, so that `-j` packs
-them onto the cores. The 2,048 x 2,048 runs and `test-top-sizes` set the wall
-time, so under `make ci` the unit builds and mutant rows wait for the two
-testbench builds and the long runs start first. `JOBS` is the `-j` of each Verilator
+`make ci` first builds the two top-level testbenches and runs lint, then
+runs test, elab and mutants in one make, so that `-j` packs them onto the
+cores. The 2,048 x 2,048 runs and `test-top-sizes` set the wall time, and
+because their testbenches already exist they are the first jobs of the
+second make. `JOBS` is the `-j` of each Verilator
 C++ build. With `-k` every check runs to its verdict even after one has
 failed.
 
