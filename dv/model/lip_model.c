@@ -809,6 +809,27 @@ static int pass_filter(struct lip_model *model)
     return result;
 }
 
+void lip_model_update(struct lip_model *model, const struct lip_job *staging)
+{
+    memcpy(model->job.geo, staging->geo, sizeof model->job.geo);
+    model->job.azimuth_start = staging->azimuth_start;
+}
+
+/* Sums wrap modulo 2^64 like the block's own */
+void lip_model_dce_total(const struct lip_model *model, int64_t total[2])
+{
+    unsigned blocks = lip_job_range_cells(&model->job) / LIP_DCE_BLOCK;
+    uint64_t re = 0, im = 0;
+    unsigned b;
+
+    for (b = 0; b < blocks; b++) {
+        re += (uint64_t)model->dce[2 * b];
+        im += (uint64_t)model->dce[2 * b + 1];
+    }
+    total[0] = (int64_t)re;
+    total[1] = (int64_t)im;
+}
+
 int lip_model_run_pass(struct lip_model *model, enum lip_pass pass)
 {
     int result;

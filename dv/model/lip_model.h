@@ -197,6 +197,15 @@ void lip_model_free(struct lip_model *model);
 /* Pass program of the job's mode, terminated by LIP_PASS_NONE */
 const enum lip_pass *lip_model_program(const struct lip_job *job);
 
+/*
+ * UPDATE of the job: the geometry words and AZ_START of the staging bank,
+ * used from the next pass the model runs
+ */
+void lip_model_update(struct lip_model *model, const struct lip_job *staging);
+
+/* Lag-one correlation of the raw pass summed over every range block */
+void lip_model_dce_total(const struct lip_model *model, int64_t total[2]);
+
 /* Run one pass or the whole program, 0 on success */
 int lip_model_run_pass(struct lip_model *model, enum lip_pass pass);
 int lip_model_run(struct lip_model *model);

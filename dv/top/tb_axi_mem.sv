@@ -95,6 +95,15 @@ module tb_axi_mem
   longint watch_reads;
   int violations;
 
+  // Pass boundaries of one area in runs without STEP. Copy k is taken at the
+  // first read of the area after k full writes of it, which for the work
+  // buffer is the start of the pass that reads what the last one wrote.
+  longint snapshot_low = -1;
+  longint snapshot_bytes;
+  longint snapshot_written;
+  int snapshots_wanted;
+  int snapshots_taken;
+
   burst_t aw_queue[$];
   burst_t b_queue[$];
   burst_t r_queue[$];
@@ -131,6 +140,18 @@ module tb_axi_mem
   function automatic void clear_errors();
     errors.delete();
     first_error_address = -1;
+  endfunction
+
+  function automatic void snapshot_area(longint low, longint bytes, int copies);
+    snapshot_low = low;
+    snapshot_bytes = bytes;
+    snapshot_written = 0;
+    snapshots_wanted = copies;
+    snapshots_taken = 0;
+  endfunction
+
+  function automatic bit in_snapshot(longint first, longint last);
+    return snapshot_low >= 0 && first < snapshot_low + snapshot_bytes && last >= snapshot_low;
   endfunction
 
   function automatic int outstanding();
@@ -259,6 +280,8 @@ module tb_axi_mem
         burst_t entry;
         entry = aw_queue[0];
         if (entry.resp == 2'b00) tb_mem_write_beat(entry.address + 32 * w_beat, wdata, wstrb);
+        if (in_snapshot(entry.address + 32 * w_beat, entry.address + 32 * w_beat + 31))
+          snapshot_written += $countones(wstrb);
         if (wlast != (w_beat == entry.beats - 1))
           violation($sformatf(
                     "wlast %0d on beat %0d of %0d at %h", wlast, w_beat, entry.beats, entry.address
@@ -296,6 +319,13 @@ module tb_axi_mem
         entry.resp = response_for(entry.address, entry.last_byte, 0);
         if (entry.resp != 2'b00 && first_error_address < 0) first_error_address = araddr;
         if (entry.address <= watch_high && entry.last_byte >= watch_low) watch_reads++;
+        if (snapshots_taken < snapshots_wanted && in_snapshot(entry.address, entry.last_byte) &&
+            snapshot_written >= (snapshots_taken + 1) * snapshot_bytes) begin
+          tb_mem_snapshot(snapshots_taken, snapshot_low, snapshot_bytes);
+          $display("memory: copy %0d of 0x%0h, %0d bytes, at the read of 0x%0h in cycle %0d",
+                   snapshots_taken, snapshot_low, snapshot_bytes, entry.address, cycle);
+          snapshots_taken++;
+        end
         if (check_hazards && (overlaps(
                 aw_queue, entry.address, entry.last_byte
             ) || overlaps(

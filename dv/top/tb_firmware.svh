@@ -368,6 +368,19 @@ task wait_hold(longint timeout, output int pass, output bit ok);
   check(0, $sformatf("no hold within %0d cycles", timeout));
 endtask
 
+// Doppler centroid results of a job, summed over its range blocks as 64-bit
+// numbers that wrap like the block's own
+function void read_dce(tb_job job, output longint re, output longint im);
+  longint address;
+  re = 0;
+  im = 0;
+  for (int block = 0; block < job.range_cells() / 64; block++) begin
+    address = job.dce_base + 16 * block;
+    re += {tb_mem_read32(address + 4), tb_mem_read32(address)};
+    im += {tb_mem_read32(address + 12), tb_mem_read32(address + 8)};
+  end
+endfunction
+
 // Ingest statistics of one channel
 typedef struct {
   logic [63:0] pulses;

@@ -155,6 +155,78 @@ void tb_mem_clear(void)
     }
 }
 
+/*
+ * Copies of one memory area, taken at pass boundaries by the AXI model. A
+ * copy reads like the whole memory, with the area as it was at the copy.
+ */
+#define SNAPSHOTS 2
+
+struct snapshot {
+    uint64_t address;
+    uint64_t bytes;
+    uint8_t *data;
+};
+
+static struct snapshot snapshots[SNAPSHOTS];
+
+void tb_mem_snapshot(int index, long long address, long long bytes)
+{
+    struct snapshot *copy = &snapshots[index];
+
+    free(copy->data);
+    copy->address = (uint64_t)address;
+    copy->bytes = (uint64_t)bytes;
+    copy->data = malloc((size_t)bytes);
+    tb_mem_read_bytes(copy->address, copy->data, (size_t)bytes);
+}
+
+static void snapshot_read(void *context, uint64_t address, void *data,
+                          size_t bytes)
+{
+    const struct snapshot *copy = context;
+    uint64_t end = copy->address + copy->bytes;
+    uint8_t *out = data;
+
+    while (bytes > 0) {
+        size_t chunk = bytes;
+
+        if (address >= copy->address && address < end) {
+            if (chunk > end - address)
+                chunk = (size_t)(end - address);
+            memcpy(out, copy->data + (address - copy->address), chunk);
+        } else {
+            if (address < copy->address && chunk > copy->address - address)
+                chunk = (size_t)(copy->address - address);
+            tb_mem_read_bytes(address, out, chunk);
+        }
+        out += chunk;
+        address += chunk;
+        bytes -= chunk;
+    }
+}
+
+static void snapshot_write(void *context, uint64_t address, const void *data,
+                           size_t bytes)
+{
+    (void)context;
+    (void)address;
+    (void)data;
+    (void)bytes;
+}
+
+/* NULL while that copy has not been taken */
+const struct lip_memory *tb_mem_snapshot_port(int index)
+{
+    static struct lip_memory ports[SNAPSHOTS];
+
+    if (index < 0 || index >= SNAPSHOTS || !snapshots[index].data)
+        return NULL;
+    ports[index].context = &snapshots[index];
+    ports[index].read = snapshot_read;
+    ports[index].write = snapshot_write;
+    return &ports[index];
+}
+
 double tb_wall_seconds(void)
 {
     struct timespec now;

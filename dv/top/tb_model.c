@@ -122,6 +122,18 @@ static void azimuth_window_words(unsigned pulses, uint32_t *words)
     lip_window_taylor(band, -35.0, 5, &words[first]);
 }
 
+/* Output sample of the measured target under the job's AZ_START */
+static void place_target(void)
+{
+    long pulses = (long)lip_job_pulses(&job);
+
+    target_sample =
+        (unsigned)((((long)floor(target_pulse) - (long)job.azimuth_start) %
+                        pulses +
+                    pulses) %
+                   pulses);
+}
+
 /*
  * Sets up one RD job of the model. Kind 0 is a two-target scene, kind 1 a
  * random scene. With preload set the ring and its status words are written
@@ -237,11 +249,7 @@ int tb_chain_setup(int kind, int preload, int channel_no, int log2_nr,
         }
         target_pulse = targets[0].pulse;
         target_cell = cells / 4;
-        target_sample = (unsigned)((((long)floor(target_pulse) -
-                                     (long)job.azimuth_start) %
-                                        (long)pulses +
-                                    (long)pulses) %
-                                   (long)pulses);
+        place_target();
         echo = malloc((size_t)2 * cells * pulses * sizeof *echo);
         lip_scene_echo(&geometry, targets, target_count, cells, pulses, echo);
         lip_scene_quantize(echo, 8000.0, (size_t)cells * pulses,
@@ -326,6 +334,13 @@ long long tb_chain_get(const char *name)
         return target_cell;
     if (!strcmp(name, "target_sample"))
         return target_sample;
+    if (!strcmp(name, "dce_re") || !strcmp(name, "dce_im")) {
+        int64_t total[2] = {0, 0};
+
+        if (model_ready)
+            lip_model_dce_total(&model, total);
+        return total[name[4] == 'i'];
+    }
     if (!strcmp(name, "shift_saturated"))
         return model_ready ? model.status.shift_saturated : -1;
     if (!strncmp(name, "geo", 3))
@@ -347,7 +362,8 @@ void tb_chain_preload(void)
  * wrote with the testbench memory. Returns the mismatching word count, or -1
  * when the model cannot run the pass.
  */
-long long tb_chain_pass(int pass, int compare)
+static long long run_and_compare(int pass, int compare,
+                                 const struct lip_memory *actual)
 {
     struct lip_mismatch first;
     uint64_t mismatches;
@@ -360,9 +376,13 @@ long long tb_chain_pass(int pass, int compare)
     }
     if (!compare)
         return 0;
+    if (!actual) {
+        printf("pass %d: no copy of memory to compare with\n", pass);
+        return -1;
+    }
     memset(&first, 0, sizeof first);
-    mismatches = lip_model_compare_pass(&model, (enum lip_pass)pass,
-                                        tb_mem_port(), &first);
+    mismatches =
+        lip_model_compare_pass(&model, (enum lip_pass)pass, actual, &first);
     if (mismatches)
         printf("pass %d: %llu words differ, first at 0x%010llx: "
                "expected 0x%08x, seen 0x%08x\n",
@@ -370,6 +390,17 @@ long long tb_chain_pass(int pass, int compare)
                (unsigned long long)first.address, first.expected,
                first.actual);
     return (long long)mismatches;
+}
+
+long long tb_chain_pass(int pass, int compare)
+{
+    return run_and_compare(pass, compare, tb_mem_port());
+}
+
+/* The same against a copy that the AXI model took at a pass boundary */
+long long tb_chain_pass_snapshot(int pass, int index)
+{
+    return run_and_compare(pass, 1, tb_mem_snapshot_port(index));
 }
 
 int tb_chain_slot_bad(void)
@@ -584,4 +615,67 @@ long long tb_chain_compare_area(long long address, long long bytes)
                (unsigned long long)first.address, first.expected,
                first.actual);
     return (long long)bad;
+}
+
+/*
+ * Centroid estimate of the firmware from the lag-one sums of every range
+ * block. The phase gives the centroid as a fraction of the PRF, and the
+ * ambiguity number is the one that puts it nearest the scene's centroid.
+ * Words and AZ_START then follow as for a known centroid.
+ */
+static double estimate_centroid(int64_t re, int64_t im,
+                                struct lip_job *target)
+{
+    struct lip_geometry estimate = geometry;
+    double fraction = atan2((double)im, (double)re) / (2.0 * M_PI);
+    double ambiguity =
+        floor(geometry.doppler_centroid / geometry.prf - fraction + 0.5);
+
+    estimate.doppler_centroid = (ambiguity + fraction) * geometry.prf;
+    lip_geometry_words(&estimate, target);
+    target->azimuth_start = lip_geometry_azimuth_start(&estimate, target);
+    return ambiguity + fraction;
+}
+
+/* Firmware side: the words it stages from the sums it read */
+void tb_chain_centroid(long long re, long long im, int *dc_fraction,
+                       int *dc_ambiguity, int *azimuth_start)
+{
+    struct lip_job estimate = job;
+
+    estimate_centroid(re, im, &estimate);
+    *dc_fraction = (int)estimate.geo[3];
+    *dc_ambiguity = (int)estimate.geo[4];
+    *azimuth_start = (int)estimate.azimuth_start;
+}
+
+/* The model's view of an UPDATE that changes only the centroid */
+void tb_chain_update(int dc_fraction, int dc_ambiguity, int azimuth_start)
+{
+    job.geo[3] = (uint32_t)dc_fraction;
+    job.geo[4] = (uint32_t)dc_ambiguity;
+    job.azimuth_start = (uint32_t)azimuth_start;
+    place_target();
+    if (model_ready)
+        lip_model_update(&model, &job);
+}
+
+/*
+ * Model side: the same estimate from the model's own sums, applied to its
+ * job. Returns the estimate's error against the scene, in PRF.
+ */
+double tb_chain_model_centroid(void)
+{
+    int64_t total[2];
+    double ratio;
+
+    if (!model_ready)
+        return NAN;
+    lip_model_dce_total(&model, total);
+    ratio = estimate_centroid(total[0], total[1], &job);
+    place_target();
+    lip_model_update(&model, &job);
+    printf("centroid from the DCE sums %.5f PRF, scene %.5f PRF\n", ratio,
+           geometry.doppler_centroid / geometry.prf);
+    return ratio - geometry.doppler_centroid / geometry.prf;
 }

@@ -22,6 +22,11 @@ package tb_pkg;
     input int value
   );
   import "DPI-C" function void tb_mem_clear();
+  import "DPI-C" function void tb_mem_snapshot(
+    input int index,
+    input longint address,
+    input longint bytes
+  );
   import "DPI-C" function real tb_wall_seconds();
 
   // Register map from the software header
@@ -61,6 +66,10 @@ package tb_pkg;
     input int pass,
     input int compare
   );
+  import "DPI-C" function longint tb_chain_pass_snapshot(
+    input int pass,
+    input int index
+  );
   import "DPI-C" function int tb_chain_slot_bad();
   import "DPI-C" function int tb_chain_measure(input int point);
   import "DPI-C" function real tb_chain_figure(input string name);
@@ -74,6 +83,19 @@ package tb_pkg;
   );
   import "DPI-C" function real tb_chain_mean_power();
   import "DPI-C" function int tb_chain_float_word(input real value);
+  import "DPI-C" function void tb_chain_centroid(
+    input longint re,
+    input longint im,
+    output int dc_fraction,
+    output int dc_ambiguity,
+    output int azimuth_start
+  );
+  import "DPI-C" function void tb_chain_update(
+    input int dc_fraction,
+    input int dc_ambiguity,
+    input int azimuth_start
+  );
+  import "DPI-C" function real tb_chain_model_centroid();
   import "DPI-C" function int tb_chain_out_saturated();
   import "DPI-C" function void tb_chain_fill(
     input longint address,

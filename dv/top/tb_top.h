@@ -10,5 +10,6 @@
 void tb_mem_read_bytes(uint64_t address, void *data, size_t bytes);
 void tb_mem_write_bytes(uint64_t address, const void *data, size_t bytes);
 const struct lip_memory *tb_mem_port(void);
+const struct lip_memory *tb_mem_snapshot_port(int index);
 
 #endif

@@ -331,6 +331,10 @@ module tb_top #(
       "abort_reads": bench.test_abort_reads();
       "power3x5": bench.test_power(1, 3, 5);
       "power8x8": bench.test_power(2, 8, 8);
+      "power1x1": bench.test_power_wrap(1, 1);
+      "power8x1": bench.test_power_wrap(8, 1);
+      "power1x8": bench.test_power_wrap(1, 8);
+      "update_pass": bench.test_update_pass();
       "cs_ingest": bench.test_cs_ingest();
       "cs_chain": bench.test_cs_chain(0, 10, 0);
       "cs_preload": bench.test_cs_chain(1, 9, 1, 1);

@@ -125,7 +125,8 @@ endtask
 
 // With STEP set, memory is compared with the model at every pass boundary.
 // With late_centroid set the job is submitted with a zero centroid, and the
-// scene's centroid and AZ_START come by UPDATE at the hold after pass A.
+// centroid estimated from the DCE results comes by UPDATE at the hold after
+// pass A.
 task test_chain(int kind, int log2_size, bit preload, int variant = 0, bit late_centroid = 0);
   tb_job job;
   tb_job submitted;
@@ -174,6 +175,7 @@ task test_chain(int kind, int log2_size, bit preload, int variant = 0, bit late_
     submitted.geo[3] = 0;
     submitted.geo[4] = 0;
     submitted.azimuth_start = submitted.aperture / 2;
+    tb_chain_update(0, 0, submitted.azimuth_start);
   end
   submit_expect(submitted, 0, slot);
   job_start = cycle;
@@ -191,12 +193,7 @@ task test_chain(int kind, int log2_size, bit preload, int variant = 0, bit late_
             "pass %s: %0d words differ from the model", pass_names[pass%11], mismatches));
       $display("%s: pass %s held after %0d cycles", test_name, pass_names[pass%11],
                cycle - pass_start);
-      if (late_centroid && pass == 2) begin
-        stage_job(job);
-        update(slot, ok, reason);
-        check(ok && reason == 0, $sformatf("UPDATE of the centroid: ok %0d reason %0d", ok, reason
-              ));
-      end
+      if (late_centroid && pass == 2) update_centroid(submitted, slot);
       next++;
       pass_start = cycle;
       command("RESUME");

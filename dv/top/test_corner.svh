@@ -268,3 +268,98 @@ task test_abort_reads();
   check_equal(ar_accepted - r_bursts_done, 0, "reads outstanding after both jobs");
   wait_ingest(1, modelled.p0 + modelled.pulses() + 63, 400_000, ok);
 endtask
+
+// Hold of the model job at the end of a pass, compared with the model there
+task hold_compare(ref int next, input int expected, string what);
+  int pass;
+  bit ok;
+  wait_hold(2_000_000, pass, ok);
+  check(ok && pass == expected, $sformatf("%s: held after pass %0d, expected %0d", what, pass,
+                                          expected));
+  model_compare(next, pass, what);
+  $display("%s: %s, pass %s held at cycle %0d", test_name, what, pass_names[pass%11], cycle);
+endtask
+
+// UPDATE and RESUME in one CMD write at a hold, UPDATE inside a running pass,
+// then SUBMIT and ABORT0 in one CMD write. CMD bits act in the order SUBMIT,
+// UPDATE, RESUME, ABORT, and an UPDATE applies from the next pass start only.
+task test_update_pass();
+  localparam logic [31:0] CentroidWordB = 32'h0CCC_CCCD;  // 0.05 PRF
+  localparam logic [31:0] CentroidWordC = 32'hE666_6666;  // -0.1 PRF
+  tb_job job;
+  tb_job removed;
+  tb_record_t record;
+  logic [31:0] status;
+  logic [31:0] result;
+  logic [31:0] p0;
+  longint start;
+  int slot;
+  int next;
+  int reason;
+  bit ok;
+
+  set_watchdog(8_000_000);
+  memory_timing_default();
+  reset_all(8);
+  reg_write("CTRL", put("CTRL.STEP", 1));
+  p0 = 32'h0000_4000;
+  model_setup(0, 9, 9, p0);
+  job = model_job(0, 9, 9, p0);
+  submit_expect(job, 0, slot);
+  next = 0;
+  for (int pass = 1; pass <= 3; pass++) begin
+    hold_compare(next, pass, "first set");
+    command("RESUME");
+  end
+
+  // UPDATE acts before RESUME, so pass C takes the new set
+  hold_compare(next, 4, "first set");
+  job.geo[3] = CentroidWordB;
+  stage_job(job);
+  tb_chain_update(int'(CentroidWordB), int'(job.geo[4]), job.azimuth_start);
+  reg_write("UPDATE_SLOT", slot);
+  reg_write("CMD", put("CMD.UPDATE", 1) | put("CMD.RESUME", 1));
+  reg_read("UPDATE_RESULT", result);
+  check(get("UPDATE_RESULT.DONE", result) == 1 && get("UPDATE_RESULT.OK", result) == 1, $sformatf(
+        "UPDATE with RESUME in one write: UPDATE_RESULT 0x%08h", result));
+
+  // Well inside pass C, so the update must wait for pass D
+  start = cycle;
+  do begin
+    reg_read("STATUS", status);
+    wait_cycles(64);
+  end while (!(get(
+      "STATUS.PASS", status
+  ) == 5 && get(
+      "STATUS.HELD", status
+  ) == 0) && cycle - start < 1_000_000);
+  wait_cycles(4000);
+  job.geo[3] = CentroidWordC;
+  job.azimuth_start += 5;
+  stage_job(job);
+  update(slot, ok, reason);
+  check(ok && reason == 0, $sformatf("UPDATE inside pass C: ok %0d reason %0d", ok, reason));
+  reg_read("STATUS", status);
+  check(get("STATUS.PASS", status) == 5 && get("STATUS.HELD", status) == 0, $sformatf(
+        "UPDATE landed inside pass C, STATUS 0x%08h after it", status));
+  hold_compare(next, 5, "second set");
+  tb_chain_update(int'(CentroidWordC), int'(job.geo[4]), job.azimuth_start);
+  command("RESUME");
+  wait_job(job.tag, 2_000_000, record);
+  model_compare(next, 6, "third set");
+  check_equal(record.status, put("DONE_STATUS.SHIFT_SAT", 32'(tb_chain_get("shift_saturated"))),
+              "record status against the model");
+
+  // SUBMIT acts before ABORT0, which removes the job just queued
+  removed = model_job(0, 9, 9, p0 + job.pulses() - job.aperture);
+  removed.tag = 16'h55;
+  stage_job(removed);
+  reg_write("CMD", put("CMD.SUBMIT", 1) | put("CMD.ABORT0", 1));
+  reg_read("SUBMIT_RESULT", result);
+  check(get("SUBMIT_RESULT.DONE", result) == 1 && get("SUBMIT_RESULT.OK", result) == 1, $sformatf(
+        "SUBMIT with ABORT0 in one write: SUBMIT_RESULT 0x%08h", result));
+  wait_job(removed.tag, 10_000, record);
+  check_equal(record.status, put("DONE_STATUS.ABORTED", 1), "record of the job SUBMIT queued");
+  reg_read("STATUS", status);
+  check_equal(get("STATUS.QUEUE_COUNT", status), 0, "QUEUE_COUNT after SUBMIT and ABORT0");
+endtask

@@ -65,6 +65,10 @@ task test_point_rate();
   check(tb_chain_shifts("start") > 0 && tb_chain_shifts("end") > 0,
         "taps run off both ends of some line");
   chain_ingest(log2_size, p0, 1);
+
+  // Passes B and C overwrite the work buffer in place, so the memory model
+  // keeps a copy of it at the first read of each
+  mem.snapshot_area(WORK, longint'(job.valid_cells()) * job.pulses() * 8, 2);
   reg_write("IRQ_ENABLE", put("IRQ_STATUS.JOB_DONE", 1) | put("IRQ_STATUS.JOB_ERROR", 1));
   submit_expect(job, 0, slot);
 
@@ -99,9 +103,15 @@ task test_point_rate();
   failed = failed_before;
   $display("rate: %0d passed, %0d failed", rate_passed, rate_failed);
 
-  // Passes B and C write in place, so only C and D are still in memory
+  // Passes A and B against the copies, C and D against memory
+  check(mem.snapshots_taken == 2, $sformatf(
+        "%0d copies of the work buffer taken, 2 wanted", mem.snapshots_taken));
   for (int i = 0; i < 6; i++) begin
-    mismatches = tb_chain_pass(rd_program[i], i >= 4);
+    if (rd_program[i] == 2 || rd_program[i] == 4)
+      mismatches = tb_chain_pass_snapshot(rd_program[i], rd_program[i] == 2 ? 0 : 1);
+    else mismatches = tb_chain_pass(rd_program[i], 1);
+    $display("%s: pass %s against the model, %0d words differ", test_name,
+             pass_names[rd_program[i]], mismatches);
     check(mismatches == 0, $sformatf(
           "pass %s after the job: %0d words differ from the model",
           pass_names[rd_program[i]],
@@ -126,9 +136,44 @@ task test_rcmc_edge();
   check(tb_chain_get("shift_saturated") == 0, "scene stays inside the 64-cell limit");
 endtask
 
+// Largest error of the centroid estimate that we accept from a point scene
+localparam real CentroidToleranceFraction = 0.02;
+
+// Firmware at the hold after pass A: the summed DCE results give the
+// centroid, which goes to the job with its AZ_START by UPDATE. The model
+// makes the same estimate from its own sums.
+task update_centroid(tb_job job, int slot);
+  longint re;
+  longint im;
+  real error;
+  int fraction;
+  int ambiguity;
+  int start;
+  int reason;
+  bit ok;
+
+  read_dce(job, re, im);
+  check_equal(re, tb_chain_get("dce_re"), "real part of the summed DCE results");
+  check_equal(im, tb_chain_get("dce_im"), "imaginary part of the summed DCE results");
+  tb_chain_centroid(re, im, fraction, ambiguity, start);
+  error = tb_chain_model_centroid();
+  check(finite(error) && magnitude(error) < CentroidToleranceFraction, $sformatf(
+        "centroid estimate %.5f PRF off the scene, limit %.2f", error, CentroidToleranceFraction));
+  check_equal(32'(fraction), 32'(tb_chain_get("geo3")), "DC_FRAC of the firmware and the model");
+  check_equal(32'(ambiguity), 32'(tb_chain_get("geo4")), "DC_AMBIG of the firmware and the model");
+  check_equal(32'(start), 32'(tb_chain_get("azimuth_start")),
+              "AZ_START of the firmware and the model");
+
+  job.geo[3] = fraction;
+  job.geo[4] = ambiguity;
+  job.azimuth_start = start;
+  stage_job(job);
+  update(slot, ok, reason);
+  check(ok && reason == 0, $sformatf("UPDATE of the centroid: ok %0d reason %0d", ok, reason));
+endtask
+
 // Centroid 0.03 PRF inside either band edge with ambiguity number 1 or -1,
-// from the ports. Firmware sets the centroid and its AZ_START by UPDATE at
-// the hold after the raw pass, as it would after reading the DCE results.
+// from the ports, estimated from the DCE results at the hold after pass A
 task test_centroid(int variant);
   int  ambiguity;
   real position;

@@ -87,6 +87,10 @@ $(eval $(call TB_TEST,read_error,23))
 $(eval $(call TB_TEST,abort_reads,24))
 $(eval $(call TB_TEST,power3x5,26))
 $(eval $(call TB_TEST,power8x8,27))
+$(eval $(call TB_TEST,power1x1,28))
+$(eval $(call TB_TEST,power8x1,29))
+$(eval $(call TB_TEST,power1x8,30))
+$(eval $(call TB_TEST,update_pass,31))
 
 # The 16,384-point job after a 1,024-point one takes too long for make test,
 # which runs the same sequence up to 4,096 points (test-top-sizes)
