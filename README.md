@@ -125,14 +125,19 @@ RD build, top level:
 | `test-top-point2k` | PSLR, range and azimuth | -29.698 and -33.075 dB, equal to float64 | within 0.05 dB, at most -16 dB |
 | `test-top-point2k` | ISLR, range and azimuth | -27.118 and -28.087 dB, equal to float64 | within 0.05 dB, at most -13 dB |
 | `test-top-rate` | cycles per pixel, whole RD job on the scene of `test-top-point2k` (same run), read latency 100 to 250 | 2.389 | at most 2.8 |
+| `test-top-point2k` | every pass of the timed job against the bit-true model, A and B from copies of the work buffer that the memory model takes at the first read of passes B and C | bit-exact at A, B, C and D | |
 | `test-top-chain` | 1,024 x 1,024 point targets through the stream ports, shifts up to 24.05 cells, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 135.38 dB | |
 | `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.71 dB | |
 | `test-top-edge` | 512 x 512 random scene, shifts up to 54.07 cells, taps off the line start on 289 output cells and off its end on 11,036 | bit-exact at every pass | |
-| `test-top-centroid-high` | 512 x 512 point targets through the stream ports, centroid 1.47 PRF (ambiguity 1) set by UPDATE after pass A, `AZ_START` from the firmware's geometry | bit-exact at every pass; target where `AZ_START` puts it, equal to float64; SQNR 134.63 dB | |
-| `test-top-centroid-low` | the same with centroid -1.47 PRF (ambiguity -1) | bit-exact at every pass; SQNR 134.40 dB | |
+| `test-top-centroid-high` | 512 x 512 point targets through the stream ports, centroid 1.47 PRF (ambiguity 1). At the hold after pass A the firmware model sums the block's DCE results, takes the centroid from their phase with the scene's ambiguity number and sets it by UPDATE with its `AZ_START` | DCE sums equal to the model; estimate 1.47008 PRF, the same words as the model's estimate from its own sums; bit-exact at every pass; target where `AZ_START` puts it, equal to float64; SQNR 134.63 dB | |
+| `test-top-centroid-low` | the same with centroid -1.47 PRF (ambiguity -1) | estimate -1.47008 PRF; bit-exact at every pass; SQNR 134.40 dB | |
 | `test-top-saturate` | 512 x 512 random scene, shifts up to 96.13 cells, 95 lines saturated | bit-exact at every pass; DONE_STATUS.SHIFT_SAT set as in the model | |
 | `test-top-power3x5` | 512 x 512 random scene, power binary32 with 3 x 5 looks and a scale of 1/15, every pass compared | bit-exact, 117 rows of 59 pixels, nothing written outside them | |
 | `test-top-power8x8` | 512 x 512 random scene, power uint16 with 8 x 8 looks, every pass compared | bit-exact, 309 of 1,628 pixels saturated, OUT_SAT set | |
+| `test-top-power1x1` | 512 x 512 random scene, a power binary32 job and then a power uint16 job on the same segment with 1 x 1 looks, `AZ_START` 411 and 475 of 512 so that both trim windows wrap, every pass of both jobs compared | bit-exact, 352 rows of 296 pixels, 30,079 saturated in uint16 | |
+| `test-top-power8x1` | the same with 8 x 1 looks | bit-exact, 44 rows of 296 pixels, 3,619 saturated in uint16 | |
+| `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 352 rows of 37 pixels, 3,145 saturated in uint16 | |
+| `test-top-update_pass` | 512 x 512 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
 | `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
@@ -262,13 +267,9 @@ three rows at a time on the shared machine).
   10 to 11 minutes each and `make mutants` 39 rows, each of which rebuilds a
   unit test in both builds, so by that pace two cores would need about two
   hours, over the 100 minutes aimed at and close to CI's limit of 120.
-- `test-top-point2k` runs without STEP so that it can time the job, and
-  passes A and B are overwritten in place by then, so at 2,048 x 2,048 only
-  passes C and D are compared exactly with the model. Every pass boundary is
-  compared on the 512 and 1,024 scenes.
-- The centroid tests (`test-top-centroid-high`, `test-top-centroid-low`,
-  `test-top-cs_update`) give UPDATE the centroid of the firmware's geometry,
-  not one estimated from the Doppler centroid results of the same run.
+- Unlike the RD centroid tests, `test-top-cs_update` gives UPDATE the
+  centroid of the firmware's geometry rather than one estimated from the
+  Doppler centroid results of the same run.
 - `test-top-abort_reads` and `test-top-cs_abort` see exactly 128 reads in
   flight at the abort, so the corner turn meets the requirement with no
   margin in passes B and S1.
@@ -280,13 +281,17 @@ three rows at a time on the shared machine).
 - The CS range window table has N_r entries in frequency order, and the test
   scenes set it to a Taylor window over the chirp band. The scaling widens
   the band by up to 1/D, so the window edges cut a little of it.
-- At the top level the power formats run with two look settings
-  (`test-top-power3x5`, `test-top-power8x8`) on one scene size, and with an
-  `AZ_START` that does not wrap the trim window. Every other look count is
+- At the top level the power formats run with the looks 1 x 1, 8 x 1,
+  1 x 8, 3 x 5 and 8 x 8 on one scene size. Every other look count is
   covered at unit level (`test-out`). The power path's ready margin of 12
   blocks and the rule that a line is at least 256 beats long, which keeps the
   range-look accumulator reads and writes apart, are argued by reasoning and
   checked by assertions, not proved.
+- The meeting points of the interface specification that need two requests
+  in one cycle (UPDATE at a pass start, SUBMIT or ABORT in the cycle a job
+  ends, a CHn_RELEASE write as a raw pass completes) are not aimed at by any
+  top-level test. The order of the commands within one CMD write is checked
+  by `test-top-update_pass`.
 - Size: `lip_rcmc` keeps its window buffers in flip-flops (about 52,000),
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, and the CS
   build's three geometry engines are about 119,000 cells each. In the CS build
