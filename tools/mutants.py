@@ -98,10 +98,15 @@ def read_table():
     return [line.split("\t") for line in lines if line.strip()]
 
 
+def next_ident(rows):
+    # Rows that left the table keep their ids, so count on from the highest
+    return max((int(row[0][1:]) for row in rows), default=0) + 1
+
+
 def draw(units):
     rows = read_table()
     drawn_units = {row[1] for row in rows}
-    next_id = len(rows) + 1
+    next_id = next_ident(rows)
     for unit in units:
         if unit in drawn_units:
             sys.exit(f"{unit}: rows already drawn")
@@ -130,11 +135,51 @@ def extend(unit, files):
     if reused:
         sys.exit(f"{unit}: rows already drawn from {' '.join(reused)}")
     pool = candidates(unit, set(files))
-    next_id = len(rows) + 1
+    next_id = next_ident(rows)
     for kind in ("control", "data"):
         chosen = shuf([row for row in pool if row[3] == kind], 1)
         if not chosen:
             sys.exit(f"{unit}: no {kind} line in the new files")
+        for path, number, text, _ in chosen:
+            rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
+                         text.strip(), mutate(text).strip(), TESTS[unit]])
+            next_id += 1
+    with open(TABLE, "w") as table:
+        table.write(HEADER)
+        for row in rows:
+            table.write("\t".join(row) + "\n")
+
+
+def gained_lines(path, base):
+    """Line numbers of a file that were added or changed since the base commit."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "--unified=0", base, "--", path],
+                          text=True, capture_output=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def since(unit, base):
+    """Later draw for lines added inside a unit's older files: one control and one data line."""
+    rows = read_table()
+    old_files = subprocess.run(["git", "-C", ROOT, "ls-tree", "-r", "--name-only", base, "rtl/"],
+                               text=True, capture_output=True, check=True).stdout.split()
+    files = [path for path in unit_files(unit) if path in old_files]
+    gained = {path: gained_lines(path, base) for path in files}
+    pool = [row for row in candidates(unit, set(files)) if row[1] in gained[row[0]]]
+
+    # A second draw over the same lines would find its own rows there
+    drawn = {(row[3], row[5]) for row in rows}
+    if any((path, text.strip()) in drawn for path, _, text, _ in pool):
+        sys.exit(f"{unit}: rows already drawn from the lines added since {base}")
+
+    next_id = next_ident(rows)
+    for kind in ("control", "data"):
+        chosen = shuf([row for row in pool if row[3] == kind], 1)
+        if not chosen:
+            sys.exit(f"{unit}: no {kind} line added since {base}")
         for path, number, text, _ in chosen:
             rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
                          text.strip(), mutate(text).strip(), TESTS[unit]])
@@ -199,9 +244,10 @@ def run(units, parallel, ids=None):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "extend", "run"])
+    parser.add_argument("action", choices=["draw", "extend", "since", "run"])
     parser.add_argument("units", nargs="+")
     parser.add_argument("--files", nargs="+", default=[])
+    parser.add_argument("--base", help="commit before the new lines (since)")
     parser.add_argument("--ids", nargs="+", default=[])
     parser.add_argument("--parallel", type=int, default=4)
     args = parser.parse_args()
@@ -212,6 +258,11 @@ def main():
         if len(args.units) != 1 or not args.files:
             sys.exit("extend takes one unit and its new files")
         extend(args.units[0], args.files)
+        return 0
+    if args.action == "since":
+        if len(args.units) != 1 or not args.base:
+            sys.exit("since takes one unit and --base")
+        since(args.units[0], args.base)
         return 0
     return run(args.units, args.parallel, args.ids)
 
