@@ -411,6 +411,31 @@ module tb_route #(
     end
   endtask
 
+  // Pass A: ct to FFT0, FFT0 to the multiplier, multiplier to FFT1 inverse, FFT1 to ct
+  task automatic run_pass_a(int pct0, int pct1);
+    int beats;
+    mul_drive = 1;
+    start_pass(PASS_A, pct0, pct1, 4'd9, 4'd8);
+    repeat (60 * BEATS) begin
+      @(posedge clk);
+      if (pairs0.size() == BEATS) break;
+    end
+    repeat (10) @(posedge clk);
+
+    beats = 0;
+    for (int i = 0; i < BEATS && i < sent0.size() && i < pairs0.size(); i++) begin
+      if (took0[i] == sent0[i] && mul_took[0][i] == took0[i] &&
+          took1[i] == marked(mul_took[0][i], 0) && pairs0[i] == took1[i]) begin
+        beats++;
+      end
+    end
+    check(beats == BEATS, $sformatf("A: %0d of %0d beats went through the chain in order",
+                                    beats, BEATS));
+    check(fft0_cfg.log2_n == 4'd9 && !fft0_cfg.inverse && fft1_cfg.log2_n == 4'd9 &&
+          fft1_cfg.inverse, "A: FFT configuration");
+    check(out_beats == 0, "A: beats reached the output");
+  endtask
+
   // The RD build ignores a CS pass
   task automatic run_absent(pass_t pass_type);
     mul_drive = 1;
@@ -456,6 +481,8 @@ module tb_route #(
       run_pass_c(60, 60);
       run_pass_c(95, 25);
       run_pass_c(25, 95);
+      run_pass_a(60, 60);
+      run_pass_a(95, 40);
     end
     run_pass(PASS_B, 60, 60);
     run_pass(PASS_B, 90, 30);

@@ -332,12 +332,38 @@ module tb_seq #(
     repeat (count) @(negedge clk);
   endtask
 
+  // Pending raw passes seen by ingest. A started job whose raw pass may have
+  // just completed is skipped, because the model marks it done only at the next start.
+  task automatic check_pending(string what);
+    bit [QUEUE_DEPTH-1:0] queued = '0;
+    foreach (queue[i]) begin
+      slot_t slot = queue[i].slot;
+      queued[slot] = 1'b1;
+      if (queue[i].raw_done) begin
+        check($sformatf("%s slot %0d raw done, not pending", what, slot),
+              ingest.pend_valid[slot], 0);
+      end else if (queue[i].next == P_FIRST) begin
+        check($sformatf("%s slot %0d pending", what, slot), ingest.pend_valid[slot], 1);
+        check($sformatf("%s slot %0d pending channel", what, slot), ingest.pend_channel[slot],
+              queue[i].prm.channel);
+        check($sformatf("%s slot %0d pending last pulse", what, slot), ingest.pend_last[slot],
+              32'(queue[i].prm.p0 + (32'd1 << queue[i].prm.log2_np) - 32'd1));
+      end
+    end
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (!queued[slot]) begin
+        check($sformatf("%s empty slot %0d not pending", what, slot), ingest.pend_valid[slot], 0);
+      end
+    end
+  endtask
+
   task automatic check_rp(string what);
     wait_cycles(2);
     check({what, " RP0"}, job.release_pt[0], model_rp[0]);
     check({what, " RP1"}, job.release_pt[1], model_rp[1]);
     check({what, " ingest RP0"}, ingest.release_pt[0], model_rp[0]);
     check({what, " ingest RP1"}, ingest.release_pt[1], model_rp[1]);
+    check_pending(what);
   endtask
 
   task automatic release_write(int ch, logic [31:0] value);
