@@ -1,6 +1,6 @@
 # Equivalence proofs of planted bugs that no test can catch
 EQY ?= eqy
-EQY_IDS := M15
+EQY_IDS := M15 M48
 EQY_BUILD := $(BUILD_DIR)/mutants/eqy
 
 .PHONY: $(addprefix eqy-,$(EQY_IDS))

@@ -221,13 +221,19 @@ after that change. `make pnr PNR_UNIT=csr` routed `lip_csr` with 0 router
 violations, +132.0 ps worst setup and +26.9 ps worst hold slack over both
 corners (see the known issues for the register map it used).
 
-Mutants: the table holds 39 rows (deliberate test bugs) drawn over every
-unit, 30 from the first draw and 9 from the new files of the CS build and
-the power output. M15 is proved equivalent by eqy (`make eqy-M15`, not part
-of CI), and M17 and M38 are waived as equivalent, with the reasons in
-`dv/mutants/eqy/README.rst`. On the last `make mutants` run
-every other row was caught by its test (39 passed, 0 failed, 29 minutes with
-three rows at a time on the shared machine).
+Mutants: the table holds 47 rows (deliberate test bugs) drawn over every
+unit, 30 from the first draw, 9 from the new files of the CS build and the
+power output, and 8 from the lines that the CS build added inside the older
+files of `lip_ct`, `lip_route`, `lip_seq` and `lip_dce`
+(`tools/mutants.py since`). M15 and M48 are proved equivalent by eqy
+(`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38 are
+waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`. On the
+last `make mutants` run, which had the first 39 rows, every other row was
+caught by its test (39 passed, 0 failed, 29 minutes with three rows at a time
+on the shared machine). Rows M41 to M48 were run alone with the script behind
+`make mutants` (`tools/mutants.py run ct route seq dce --ids M41 ... M48
+--parallel 2`): 8 passed, 0 failed, seven caught by their tests and M48
+equivalent, in 45 minutes on the shared machine under heavy load.
 
 ## Known issues
 
@@ -259,7 +265,7 @@ three rows at a time on the shared machine).
   when it was stopped by mistake, together with a two-core run
   (`taskset -c 0,1`) that had passed lint, every unit test and 3 top-level
   tests after 33 minutes. `make test` now holds four 2,048 x 2,048 runs of
-  10 to 11 minutes each and `make mutants` 39 rows, each of which rebuilds a
+  10 to 11 minutes each and `make mutants` 47 rows, each of which rebuilds a
   unit test in both builds, so by that pace two cores would need about two
   hours, over the 100 minutes aimed at and close to CI's limit of 120.
 - `test-top-point2k` runs without STEP so that it can time the job, and
@@ -298,10 +304,9 @@ three rows at a time on the shared machine).
   do. `lip_phgen` loses one cycle per pass C group when it loads the next
   group's phasors (16,384 beats in 16,399 cycles), which pass C hides because
   `lip_ct` gives 1.981 samples per cycle there.
-- Planted bugs: the table has 39 rows. M35 left it because it does not build.
-  The CS modes that were added inside existing `lip_ct`, `lip_route` and
-  `lip_seq` files got no rows of their own, because the table's draws take
-  whole files and those files already have rows.
+- Planted bugs: the table has 47 rows. M35 left it because it does not build.
+  Rows M41 to M48 have been run alone, but not yet in a whole `make mutants`
+  run.
 - Logic written twice that could become one piece: the ingest counters in
   `lip_ingest_gather` and `lip_ingest_slot`, the compressor tree in
   `lip_phgen_cs_mul` and `lip_phgen_mul`, the memory helpers in
