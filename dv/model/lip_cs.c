@@ -104,42 +104,111 @@ void lip_cs_ingest_free(struct lip_cs_ingest *ingest)
     }
 }
 
+void lip_cs_ingest_reset(struct lip_cs_ingest *ingest)
+{
+    struct lip_channel channel = ingest->base.channel;
+
+    lip_ingest_init(&ingest->base, &channel);
+    ingest->pending = 0;
+    ingest->accepted_mask = 0;
+}
+
+int lip_cs_ingest_add_error(struct lip_cs_ingest *ingest, uint64_t low,
+                            uint64_t high)
+{
+    if (ingest->error_ranges == LIP_CS_ERROR_RANGES)
+        return 0;
+    ingest->error_low[ingest->error_ranges] = low;
+    ingest->error_high[ingest->error_ranges] = high;
+    ingest->error_ranges++;
+    return 1;
+}
+
+void lip_cs_ingest_clear_errors(struct lip_cs_ingest *ingest)
+{
+    ingest->error_ranges = 0;
+}
+
+/* A single-beat write at this address gets an error response */
+static int beat_error(const struct lip_cs_ingest *ingest, uint64_t address)
+{
+    int i;
+
+    for (i = 0; i < ingest->error_ranges; i++)
+        if (address <= ingest->error_high[i] &&
+            address + 31 >= ingest->error_low[i])
+            return 1;
+    return 0;
+}
+
+/*
+ * One group write: a beat per cell pair with the written lanes, then one
+ * status beat. A beat with an error response leaves memory as it was.
+ */
 void lip_cs_ingest_flush(struct lip_cs_ingest *ingest,
                          const struct lip_memory *memory)
 {
-    const struct lip_channel *channel = &ingest->base.channel;
+    struct lip_ingest *base = &ingest->base;
+    const struct lip_channel *channel = &base->channel;
+    uint64_t groups = (1ull << channel->log2_slots) / 4;
     uint32_t slot_mask = (uint32_t)((1ull << channel->log2_slots) - 1);
-    unsigned cells = 1u << channel->log2_nr;
-    unsigned b, r;
+    uint32_t group_slot = ingest->group & (uint32_t)(groups - 1);
+    unsigned pairs = (1u << channel->log2_nr) / 2;
+    uint64_t status = channel->status_base + (uint64_t)group_slot * 32;
+    int group_error = 0;
+    unsigned b, cp;
 
     if (!ingest->pending)
         return;
-    for (b = 0; b < 4; b++) {
-        uint32_t slot;
-
-        if (!(ingest->accepted_mask & (1u << b)))
-            continue;
-        slot = (ingest->counts[b]) & slot_mask;
-        for (r = 0; r < cells; r++)
-            lip_memory_write_word(memory,
-                                  lip_cs_ring_address(channel, slot, r),
-                                  ingest->cells[b][r]);
-    }
-
-    /* Status words follow the block writes of the group */
-    for (b = 0; b < 4; b++) {
-        uint32_t slot;
-
-        if (!(ingest->accepted_mask & (1u << b)))
-            continue;
-        slot = ingest->counts[b] & slot_mask;
-        lip_memory_write_word(memory, channel->status_base + slot * 8ull,
-                              ingest->counts[b]);
-        lip_memory_write_word(memory, channel->status_base + slot * 8ull + 4,
-                              ingest->flags[b]);
-    }
     ingest->pending = 0;
+    base->stats.last_count = ingest->highest;
+    base->stats.last_valid = 1;
+    if (!ingest->accepted_mask)
+        return;
+
+    for (cp = 0; cp < pairs; cp++) {
+        uint64_t block = channel->ring_base + (cp * groups + group_slot) * 32;
+
+        if (beat_error(ingest, block)) {
+            base->stats.write_errors++;
+            group_error = 1;
+            continue;
+        }
+        for (b = 0; b < 4; b++) {
+            if (!(ingest->accepted_mask & (1u << b)))
+                continue;
+            lip_memory_write_word(memory, block + 8 * b,
+                                  ingest->cells[b][2 * cp]);
+            lip_memory_write_word(memory, block + 8 * b + 4,
+                                  ingest->cells[b][2 * cp + 1]);
+        }
+    }
+
+    /* Status records of the written lanes, after every block beat */
+    if (beat_error(ingest, status)) {
+        base->stats.write_errors++;
+    } else {
+        for (b = 0; b < 4; b++) {
+            uint64_t slot;
+
+            if (!(ingest->accepted_mask & (1u << b)))
+                continue;
+            slot = ingest->counts[b] & slot_mask;
+            lip_memory_write_word(memory, channel->status_base + slot * 8ull,
+                                  ingest->counts[b]);
+            lip_memory_write_word(
+                memory, channel->status_base + slot * 8ull + 4,
+                ingest->flags[b] | (group_error ? LIP_SLOT_WRITE_ERROR : 0));
+        }
+    }
     ingest->accepted_mask = 0;
+}
+
+void lip_cs_ingest_disable(struct lip_cs_ingest *ingest,
+                           const struct lip_memory *memory)
+{
+    lip_cs_ingest_flush(ingest, memory);
+    ingest->base.synchronized = 0;
 }
 
 static int cs_slot_free(const struct lip_ingest *ingest, uint32_t count)
@@ -160,7 +229,7 @@ static int is_flush_count(uint32_t count, const uint32_t *flush_counts,
     return 0;
 }
 
-/* One slot finished: gathered when accepted, then the group may close */
+/* One lane decided: gathered when it fits, then the group may close */
 static void gather_slot(struct lip_cs_ingest *ingest, uint32_t count,
                         const uint32_t *cells, uint32_t flags,
                         const uint32_t *flush_counts, int flush_count_number,
@@ -170,10 +239,12 @@ static void gather_slot(struct lip_cs_ingest *ingest, uint32_t count,
     unsigned length = 1u << base->channel.log2_nr;
     unsigned b = count & 3u;
 
-    if (ingest->pending && ingest->group != (count >> 2))
+    if (ingest->pending && (ingest->group != (count >> 2) ||
+                            ((ingest->highest & 3u) >= b)))
         lip_cs_ingest_flush(ingest, memory);
     ingest->pending = 1;
     ingest->group = count >> 2;
+    ingest->highest = count;
 
     if (cs_slot_free(base, count)) {
         memcpy(ingest->cells[b], cells, length * sizeof *cells);
@@ -185,8 +256,6 @@ static void gather_slot(struct lip_cs_ingest *ingest, uint32_t count,
     } else {
         base->stats.overflows++;
     }
-    base->stats.last_count = count;
-    base->stats.last_valid = 1;
 
     if (b == 3 || is_flush_count(count, flush_counts, flush_count_number))
         lip_cs_ingest_flush(ingest, memory);
@@ -233,16 +302,18 @@ void lip_cs_ingest_packet(struct lip_cs_ingest *ingest, uint32_t count,
     base->synchronized = 1;
     base->expected = count + 1;
 
-    if (sample_count < length) {
+    if (sample_count < length)
         flags |= LIP_SLOT_PADDED;
-        base->stats.short_pulses++;
-    } else if (sample_count > length) {
+    else if (sample_count > length)
         flags |= LIP_SLOT_TRUNCATED;
-        base->stats.long_pulses++;
-    }
     memcpy(cells, samples, kept * sizeof *cells);
 
+    /* Counters of pulses that reach the ring, received samples only */
     if (cs_slot_free(base, count)) {
+        if (flags & LIP_SLOT_PADDED)
+            base->stats.short_pulses++;
+        if (flags & LIP_SLOT_TRUNCATED)
+            base->stats.long_pulses++;
         for (r = 0; r < kept; r++) {
             int64_t in_phase = (int16_t)(samples[r] & 0xFFFFu);
             int64_t quadrature = (int16_t)(samples[r] >> 16);
@@ -664,8 +735,19 @@ static int pass_scaling(struct lip_model *model)
     return 0;
 }
 
+static lip_cs_pass_hook pass_hook;
+static void *pass_hook_context;
+
+void lip_cs_set_pass_hook(lip_cs_pass_hook hook, void *context)
+{
+    pass_hook = hook;
+    pass_hook_context = context;
+}
+
 int lip_cs_run_pass(struct lip_model *model, enum lip_pass pass)
 {
+    if (pass_hook)
+        pass_hook(model, pass, pass_hook_context);
     switch (pass) {
     case LIP_PASS_T:
         return pass_tables(model);

@@ -27,19 +27,28 @@ void lip_cs_write_ring(const struct lip_channel *channel, uint32_t p0,
 
 /*
  * CS ingest of one channel. The header outcome is the same as in the RD
- * build; accepted pulses wait in a gather of four slots and reach memory
- * when the group's last slot is finished, at a resynchronization, or at a
- * flush count (the last pulse of a queued job's segment). Only accepted
- * pulses are written, so a dropped pulse keeps the old samples of its slot.
+ * build. Decided pulses wait in a gather of four lanes and go to memory as
+ * one group write when lane 3 is decided, before a resynchronization, when
+ * ENABLE falls, or at a flush count (the last pulse of a pending job's
+ * segment). Only written lanes reach memory, so a dropped pulse keeps the
+ * old samples of its slot.
  */
+#define LIP_CS_ERROR_RANGES 4
+
 struct lip_cs_ingest {
     struct lip_ingest base;
     int pending;
     uint32_t group;
+    uint32_t highest;
     unsigned accepted_mask;
     uint32_t counts[4];
     uint32_t flags[4];
     uint32_t *cells[4];
+
+    /* Write addresses that get an error response, first and last byte */
+    uint64_t error_low[LIP_CS_ERROR_RANGES];
+    uint64_t error_high[LIP_CS_ERROR_RANGES];
+    int error_ranges;
 };
 
 void lip_cs_ingest_init(struct lip_cs_ingest *ingest,
@@ -53,6 +62,21 @@ void lip_cs_ingest_packet(struct lip_cs_ingest *ingest, uint32_t count,
 /* Write out a partly gathered group now */
 void lip_cs_ingest_flush(struct lip_cs_ingest *ingest,
                          const struct lip_memory *memory);
+
+/*
+ * ENABLE falling: the cut pulse has already been given as a short packet,
+ * the open group is written early and the next count is taken as is.
+ */
+void lip_cs_ingest_disable(struct lip_cs_ingest *ingest,
+                           const struct lip_memory *memory);
+
+/* Reset: the open group is lost and every counter and register is cleared */
+void lip_cs_ingest_reset(struct lip_cs_ingest *ingest);
+
+/* Error responses on writes that touch [low, high], 0 when the list is full */
+int lip_cs_ingest_add_error(struct lip_cs_ingest *ingest, uint64_t low,
+                            uint64_t high);
+void lip_cs_ingest_clear_errors(struct lip_cs_ingest *ingest);
 
 /*
  * Per-bin seeds of the three CS phases. Each phase is a quadratic
@@ -102,6 +126,15 @@ uint64_t lip_cs_phase_at(const struct lip_cs_recurrence *run, uint64_t n);
 
 /* CS passes of the model, called from lip_model_run_pass */
 int lip_cs_run_pass(struct lip_model *model, enum lip_pass pass);
+
+/*
+ * Firmware acting at a hold. A hook that is set is called with the model
+ * just before each CS pass of lip_cs_run_pass, so it can change the job as
+ * UPDATE does at a pass start.
+ */
+typedef void (*lip_cs_pass_hook)(struct lip_model *model, enum lip_pass pass,
+                                 void *context);
+void lip_cs_set_pass_hook(lip_cs_pass_hook hook, void *context);
 
 /* Byte address of the aux sample of Doppler bin k, range cell r */
 uint64_t lip_cs_aux_address(const struct lip_job *job, unsigned bin,

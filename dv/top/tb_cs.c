@@ -75,6 +75,35 @@ void tb_cs_ingest_packet(int channel_no, int count, int length,
                          flush_valid ? 1 : 0, &ingest_memory);
 }
 
+/* Reset of the block: the open group is lost, counters are cleared */
+void tb_cs_ingest_reset(int channel_no)
+{
+    if (channel_no >= 0 && channel_no <= 1 && ingest_ready[channel_no])
+        lip_cs_ingest_reset(&ingest[channel_no]);
+}
+
+/* ENABLE fell after the cut pulse, which was given as a short packet */
+void tb_cs_ingest_disable(int channel_no)
+{
+    if (channel_no >= 0 && channel_no <= 1 && ingest_ready[channel_no])
+        lip_cs_ingest_disable(&ingest[channel_no], &ingest_memory);
+}
+
+/* Same address range as the memory's error injection, inclusive */
+int tb_cs_ingest_error(int channel_no, long long low, long long high)
+{
+    if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
+        return 0;
+    return lip_cs_ingest_add_error(&ingest[channel_no], (uint64_t)low,
+                                   (uint64_t)high);
+}
+
+void tb_cs_ingest_clear_errors(int channel_no)
+{
+    if (channel_no >= 0 && channel_no <= 1 && ingest_ready[channel_no])
+        lip_cs_ingest_clear_errors(&ingest[channel_no]);
+}
+
 long long tb_cs_ingest_stat(int channel_no, const char *name)
 {
     const struct lip_ingest_stats *stats;
@@ -102,6 +131,18 @@ long long tb_cs_ingest_stat(int channel_no, const char *name)
         return stats->long_pulses;
     if (!strcmp(name, "last_count"))
         return stats->last_count;
+    if (!strcmp(name, "last_valid"))
+        return stats->last_valid;
+    if (!strcmp(name, "gap_first"))
+        return stats->gap_first;
+    if (!strcmp(name, "write_errors"))
+        return stats->write_errors;
+    if (!strcmp(name, "sum_i"))
+        return (long long)stats->sum_i;
+    if (!strcmp(name, "sum_q"))
+        return (long long)stats->sum_q;
+    if (!strcmp(name, "power"))
+        return (long long)stats->power;
     if (!strcmp(name, "pending"))
         return ingest[channel_no].accepted_mask != 0;
     fprintf(stderr, "tb_cs_ingest_stat: unknown field %s\n", name);
@@ -113,7 +154,7 @@ long long tb_cs_ingest_compare(int channel_no)
 {
     const struct lip_channel *channel;
     struct lip_mismatch first;
-    uint64_t ring_bytes, mismatches;
+    uint64_t ring_bytes, mismatches, status_mismatches;
 
     if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
         return -1;
@@ -129,10 +170,39 @@ long long tb_cs_ingest_compare(int channel_no)
                channel_no, (unsigned long long)mismatches,
                (unsigned long long)first.address, first.expected,
                first.actual);
-    mismatches += lip_model_compare_region(
+    status_mismatches = lip_model_compare_region(
         &ingest_memory, tb_mem_port(), channel->status_base,
         8ull << channel->log2_slots, &first);
-    return (long long)mismatches;
+    if (status_mismatches)
+        printf("ch%d slot status: %llu words differ, first in slot %llu: "
+               "expected 0x%08x, seen 0x%08x\n",
+               channel_no, (unsigned long long)status_mismatches,
+               (unsigned long long)((first.address - channel->status_base) /
+                                    8),
+               first.expected, first.actual);
+    return (long long)(mismatches + status_mismatches);
+}
+
+/* Slots of a segment whose status record in the model is not clean */
+int tb_cs_ingest_slot_bad(int channel_no, int p0, int pulses)
+{
+    const struct lip_channel *channel;
+    uint32_t slot_mask;
+    int bad = 0, p;
+
+    if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
+        return -1;
+    channel = &ingest[channel_no].base.channel;
+    slot_mask = (uint32_t)((1ull << channel->log2_slots) - 1);
+    for (p = 0; p < pulses; p++) {
+        uint32_t count = (uint32_t)p0 + (uint32_t)p;
+        uint64_t status = channel->status_base + (count & slot_mask) * 8ull;
+
+        if (lip_memory_read_word(&ingest_memory, status) != count ||
+            lip_memory_read_word(&ingest_memory, status + 4) != 0)
+            bad++;
+    }
+    return bad;
 }
 
 static int geometry_variant;
@@ -188,4 +258,90 @@ void tb_cs_tables(const struct lip_geometry *geometry, unsigned cells,
                        range_table);
     lip_cs_band_window(pulses, (unsigned)(0.8 * pulses) & ~1u, -35.0,
                        azimuth_table);
+}
+
+/*
+ * Doppler centroid from the lag-one sums of every block, added up over the
+ * swath: the phase gives the fraction of the PRF, and the scene sets the
+ * ambiguity number. Firmware and the model's own update both use this.
+ */
+double tb_cs_centroid(long long real_sum, long long imaginary_sum,
+                      int ambiguity)
+{
+    struct lip_geometry geometry;
+    double turns = atan2((double)imaginary_sum, (double)real_sum) /
+                   6.28318530717958647692;
+
+    tb_cs_geometry(&geometry);
+    return geometry.prf * (turns + ambiguity);
+}
+
+/* Geometry words of a CS job for a centroid, and AZ_START as word 32 */
+static void centroid_job(double centroid, struct lip_job *job)
+{
+    struct lip_geometry geometry;
+    unsigned cells = lip_job_range_cells(job);
+
+    tb_cs_geometry(&geometry);
+    geometry.doppler_centroid = centroid;
+    lip_cs_geometry_words(
+        &geometry,
+        lip_cs_reference_d(&geometry) *
+            (geometry.range_first + 0.5 * (cells - job->chirp_length) *
+                                        lip_geometry_cell_spacing(&geometry)),
+        job);
+    job->azimuth_start = lip_geometry_azimuth_start(&geometry, job);
+}
+
+int tb_cs_geometry_word(double centroid, int log2_nr, int log2_np,
+                        int chirp_length, int aperture, int word)
+{
+    struct lip_job job;
+
+    memset(&job, 0, sizeof job);
+    job.mode = LIP_MODE_CS;
+    job.log2_nr = log2_nr;
+    job.log2_np = log2_np;
+    job.chirp_length = (uint32_t)chirp_length;
+    job.aperture = (uint32_t)aperture;
+    centroid_job(centroid, &job);
+    if (word == LIP_GEO_WORDS)
+        return (int)job.azimuth_start;
+    return (int)job.geo[word & (LIP_GEO_WORDS - 1)];
+}
+
+/*
+ * The model's firmware at the hold after S1: before S2 it estimates the
+ * centroid from the model's own sums and updates the job with it, as
+ * UPDATE does in the block.
+ */
+static int update_ambiguity;
+
+static void update_before_s2(struct lip_model *model, enum lip_pass pass,
+                             void *context)
+{
+    unsigned blocks = lip_job_range_cells(&model->job) / LIP_DCE_BLOCK;
+    uint64_t real_sum = 0, imaginary_sum = 0;
+    double centroid;
+    unsigned b;
+
+    (void)context;
+    if (pass != LIP_PASS_S2)
+        return;
+    for (b = 0; b < blocks; b++) {
+        real_sum += (uint64_t)model->dce[2 * b];
+        imaginary_sum += (uint64_t)model->dce[2 * b + 1];
+    }
+    centroid = tb_cs_centroid((long long)real_sum, (long long)imaginary_sum,
+                              update_ambiguity);
+    centroid_job(centroid, &model->job);
+    printf("model: centroid %.3f Hz from its own sums, AZ_START %u\n",
+           centroid, model->job.azimuth_start);
+    lip_cs_set_pass_hook(NULL, NULL);
+}
+
+void tb_cs_model_update(int ambiguity)
+{
+    update_ambiguity = ambiguity;
+    lip_cs_set_pass_hook(update_before_s2, NULL);
 }

@@ -12,6 +12,7 @@ module tb_digitizer
   tb_pulse pulses[$];
   int stall_pct = 0;
   bit busy = 0;
+  bit stalling = 0;
   longint beats_sent;
   longint pulses_sent;
   longint first_cycle;
@@ -68,8 +69,10 @@ module tb_digitizer
       if (pulse.header) beat(pulse.count, pulse.length == 0, gap_pct);
       for (int index = 0; index < pulse.length; index++) begin
         if (index == pulse.stall_at) begin
-          tvalid <= 1'b0;
+          tvalid   <= 1'b0;
+          stalling = 1;
           repeat (pulse.stall_cycles) @(posedge clk);
+          stalling = 0;
         end
         beat(pulse.sample(index), index == pulse.length - 1, gap_pct);
       end

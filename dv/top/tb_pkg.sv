@@ -142,6 +142,35 @@ package tb_pkg;
     input string name
   );
   import "DPI-C" function longint tb_cs_ingest_compare(input int channel);
+  import "DPI-C" function void tb_cs_ingest_reset(input int channel);
+  import "DPI-C" function void tb_cs_ingest_disable(input int channel);
+  import "DPI-C" function int tb_cs_ingest_error(
+    input int channel,
+    input longint low,
+    input longint high
+  );
+  import "DPI-C" function void tb_cs_ingest_clear_errors(input int channel);
+  import "DPI-C" function int tb_cs_ingest_slot_bad(
+    input int channel,
+    input int p0,
+    input int pulses
+  );
+
+  // CS centroid estimate and the UPDATE that follows it
+  import "DPI-C" function real tb_cs_centroid(
+    input longint real_sum,
+    input longint imaginary_sum,
+    input int ambiguity
+  );
+  import "DPI-C" function int tb_cs_geometry_word(
+    input real centroid,
+    input int log2_nr,
+    input int log2_np,
+    input int chirp_length,
+    input int aperture,
+    input int word
+  );
+  import "DPI-C" function void tb_cs_model_update(input int ambiguity);
 
   // Pattern sample of pulse count and index, different per channel
   function automatic logic [31:0] pattern_sample(int channel, logic [31:0] count, int index);

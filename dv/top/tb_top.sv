@@ -339,6 +339,11 @@ module tb_top #(
       "cs_abort": bench.test_cs_abort();
       "cs_mode": bench.test_cs_mode();
       "cs_update": bench.test_cs_update();
+      "cs_write_error": bench.test_cs_write_error();
+      "cs_reset": bench.test_cs_reset();
+      "cs_disable": bench.test_cs_disable();
+      "cs_abort_passes": bench.test_cs_abort_passes();
+      "cs_queue": bench.test_cs_queue();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -112,6 +112,11 @@ $(eval $(call TB_CS_TEST,cs_random2k,25))
 $(eval $(call TB_CS_TEST,cs_abort,26))
 $(eval $(call TB_CS_TEST,cs_mode,27))
 $(eval $(call TB_CS_TEST,cs_update,28))
+$(eval $(call TB_CS_TEST,cs_write_error,29))
+$(eval $(call TB_CS_TEST,cs_reset,30))
+$(eval $(call TB_CS_TEST,cs_disable,31))
+$(eval $(call TB_CS_TEST,cs_abort_passes,32))
+$(eval $(call TB_CS_TEST,cs_queue,33))
 
 .PHONY: tb tb-cs
 tb: $(TB_BIN)
