@@ -24,7 +24,9 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - After reset and on enable a channel discards through the next
        ``tlast``. A count far behind is a reported resynchronization and only
        a repeated or slightly older count is a duplicate.
-     - ``test-ingest``, ``test-top-ingest``, ``test-top-reset``
+     - ``test-ingest``, ``test-top-ingest``, ``test-top-reset``,
+       ``test-top-cs_reset`` and ``test-top-cs_disable`` (CS build, reset
+       and disable inside a pulse group)
    * - DR2
      - A block reset with reads, a partial W burst and B responses
        outstanding lets stale beats complete the next job's transfers.
@@ -32,7 +34,8 @@ it. Test names are make targets. A row whose test is not built yet says so.
      - ``rst_n`` is asserted with the interconnect's reset. A block-only
        reset is preceded by QUIESCE, which sends owed W beats, collects R and
        B, and reports idle.
-     - ``test-axi``, ``test-top-reset``
+     - ``test-axi``, ``test-top-reset``, ``test-top-cs_reset`` (both resets
+       during CS passes S1 and S2 with ingest in mid-group)
    * - DR3
      - Two jobs of one channel on the same segment with a job of the other
        channel between them. The first raw pass releases the ring past the
@@ -50,7 +53,9 @@ it. Test names are make targets. A row whose test is not built yet says so.
        samples complete. The raw pass counts every wrong record into job
        status.
      - ``test-ingest``, ``test-ct``, ``test-top-ingest`` (overflow and write
-       error flagged on the job that reads the slot)
+       error flagged on the job that reads the slot),
+       ``test-top-cs_write_error`` (CS block and status beat errors counted
+       by the job that reads the slots, the other channel's job bit-exact)
    * - DR5
      - A ring length that is not a power of two aliases counts across the
        32-bit wrap.
@@ -112,7 +117,8 @@ it. Test names are make targets. A row whose test is not built yet says so.
        ``test-top-centroid-high`` and ``test-top-centroid-low`` (centroid set
        by UPDATE at the hold after pass A), ``test-model`` for the CS phases
        at 1.45 PRF, ``test-top-cs_update`` (CS job held after S1, UPDATE to
-       1.45 PRF, S2 and S3 bit-exact)
+       the centroid that firmware estimates from the S1 results, S2 and S3
+       bit-exact)
    * - DR11
      - The FFT output buffer on a one-port memory runs at two thirds of a
        sample per cycle in bit-reversed order.

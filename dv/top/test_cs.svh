@@ -714,12 +714,14 @@ task cs_cut(int channel, logic [31:0] count, int kept);
   tb_cs_ingest_disable(channel);
 endtask
 
+// ENABLE reaches ingest a few cycles after its write, so packets wait for it
 task cs_enable_again(int channel, logic [31:0] count);
-  // Beats while disabled are discarded
+  wait_cycles(32);
   if (channel == 0) digitizer0.send(make_pulse(0, count, 256));
   else digitizer1.send(make_pulse(1, count, 256));
   wait_digitizer(channel);
   channel_enable(channel, 1);
+  wait_cycles(32);
   cs_discard(channel);
 endtask
 
@@ -770,6 +772,18 @@ task test_cs_disable();
   check(ok, "channel 1 finished");
   cs_ingest_check(1, "ENABLE falling in pulse groups");
   check_equal(tb_cs_ingest_stat(1, "short"), 3, "model SHORT over three cut pulses");
+
+  // A gap fill in lane 0, then a resynchronization that writes lanes 0 to 2
+  // early. The new counts lie past the ring, so their group is all dropped
+  // and writes nothing.
+  cs_stream(1, make_pulse(1, 33, 256, 3), 0, 0, 0);
+  cs_stream(1, make_pulse(1, 34, 256, 3), 0, 0, 0);
+  for (int count = 2000; count < 2004; count++)
+    cs_stream(1, make_pulse(1, count, 256, 3), 0, 0, 0);
+  wait_ingest(1, 2003, 1_000_000, ok);
+  check(ok, "channel 1 finished after the resynchronization");
+  cs_ingest_check(1, "gap and resynchronization in a group");
+  check_equal(tb_cs_ingest_stat(1, "overflows"), 4, "model OVERFLOWS over the dropped group");
 
   wait_job(job.tag, 2_000_000, record);
   check_equal(record.status, 0, "channel 0 job beside the disables");

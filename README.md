@@ -166,8 +166,13 @@ CS build, top level:
 | `test-top-cs_random2k` | cycles per pixel, whole CS job | 1.991 | at most 2.8 |
 | `test-top-cs_chain` | 1,024 x 1,024 squinted point targets through the stream ports, every pass compared | bit-exact at T, S1 (aux buffer and Doppler centroid sums), S2 and S3; SQNR 135.51 dB | |
 | `test-top-cs_preload` | 512 x 512 random scene, centroid 1.45 PRF, every pass compared | bit-exact | |
-| `test-top-cs_update` | 512 x 512 CS job held after S1, then UPDATE to a centroid of 1.45 PRF (ambiguity 1) | bit-exact at S1, S2 and S3 | |
-| `test-top-cs_ingest` | both channels into CS rings with gaps, duplicates, stalls, a short and a long pulse, P0 of 5,942 and an overflow inside a four-pulse block | rings, status words and counters equal to the model | |
+| `test-top-cs_update` | 512 x 512 CS job (scene centroid 2,900 Hz, 1.45 PRF) held after S1; firmware estimates the centroid from the job's Doppler centroid results with ambiguity number 1 and gives it to UPDATE, and the model makes the same estimate from its own sums | estimate 2,906.4 Hz; bit-exact at T, S1, S2 and S3; SQNR 133.72 dB | |
+| `test-top-cs_ingest` | both channels into CS rings with gaps, duplicates, stalls, a short and a long pulse, P0 of 5,942 and an overflow inside a four-pulse block | rings, status words and every counter equal to the model | |
+| `test-top-cs_write_error` | SLVERR on one ring block beat, one status beat and one cell pair over three groups of channel 1, while a 256 x 256 channel 0 CS job runs | channel 1 ring, status words and counters equal to the model (5 write errors, WRERR1 only); channel 0 job bit-exact; the channel 1 job that reads the segment counts the 20 flagged slots | |
+| `test-top-cs_reset` | block and memory reset during S1, then QUIESCE and a block reset during S2 (60 and 33 reads in flight when the pass was reached), each with channel 1 inside a pulse group | APB access and stream beat taken in the first cycle; open group lost and counters cleared as in the model; channel 1 ring exact before and after it resumes; the channel 0 job after each reset bit-exact | |
+| `test-top-cs_disable` | channel 1 disabled in four places inside pulse groups (lanes 1 and 3 cut mid-pulse, lane 0 cut after its header, between pulses), then a gap fill and a resynchronization to counts past the ring | ring, status words and counters equal to the model after each step; channel 0 CS job beside it bit-exact | |
+| `test-top-cs_abort_passes` | ABORT0 in T, S1, S2 and S3, each with a channel 1 CS job queued behind | every channel 0 job aborted; every channel 1 job bit-exact | |
+| `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 128 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
 | `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 
@@ -279,17 +284,23 @@ three rows at a time on the shared machine).
   passes A and B are overwritten in place by then, so at 2,048 x 2,048 only
   passes C and D are compared exactly with the model. Every pass boundary is
   compared on the 512 and 1,024 scenes.
-- The centroid tests (`test-top-centroid-high`, `test-top-centroid-low`,
-  `test-top-cs_update`) give UPDATE the centroid of the firmware's geometry,
-  not one estimated from the Doppler centroid results of the same run.
+- The centroid tests (`test-top-centroid-high`, `test-top-centroid-low`)
+  give UPDATE the centroid of the firmware's geometry, not one estimated from
+  the Doppler centroid results of the same run.
 - `test-top-abort_reads` and `test-top-cs_abort` see exactly 128 reads in
   flight at the abort, so the corner turn meets the requirement with no
   margin in passes B and S1.
-- The CS ingest model has no write error, reset or ENABLE-falling cases, and
-  the CS top-level tests do not inject ingest write errors or reset the block
-  under CS traffic. `test-top-stats` disables a channel only between packets,
-  so a pulse cut by ENABLE falling is not compared with the model; the
-  interface specification leaves that case open.
+- `test-top-stats` disables a channel only between packets, so in the RD
+  build a pulse cut by ENABLE falling is not compared with the model at the
+  top level (`test-top-cs_disable` does this in the CS build).
+- The interface specification does not say how soon a `CHn_CTRL.ENABLE`
+  write takes effect on the stream. A header sent right after the APB write
+  that cleared ENABLE was taken as a pulse of zero samples, so the tests
+  leave 32 cycles between an ENABLE write and the next packet.
+- The CS write error tests put errors only on group writes that are made in
+  one part. Where a pending job's last pulse allows an early write, the
+  number of error responses depends on the split, which the specification
+  leaves free.
 - The CS range window table has N_r entries in frequency order, and the test
   scenes set it to a Taylor window over the chirp band. The scaling widens
   the band by up to 1/D, so the window edges cut a little of it.
