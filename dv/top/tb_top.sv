@@ -344,6 +344,7 @@ module tb_top #(
       "cs_disable": bench.test_cs_disable();
       "cs_abort_passes": bench.test_cs_abort_passes();
       "cs_queue": bench.test_cs_queue();
+      "cs_submit_group": bench.test_cs_submit_group();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -933,3 +933,47 @@ task test_cs_queue();
   reg_read("STATUS", value);
   check_equal(get("STATUS.QUEUE_COUNT", value), 0, "queue empty");
 endtask
+
+// A channel 1 job is submitted while the pulse after its last one (lane 2
+// of the same group) is arriving. The group must be written early for the
+// raw pass to start, and the ring ends the same whichever write takes lane 2.
+task test_cs_submit_group();
+  tb_job job;
+  tb_pulse pulse;
+  tb_record_t record;
+  logic [31:0] value;
+  int slot;
+  bit ok;
+
+  set_watchdog(4_000_000);
+  memory_timing_default();
+  reset_all(8);
+  cs_channel(1, 8, 9);
+  move_release(1, 200);
+  channel_enable(1, 1);
+  cs_discard(1);
+  for (int count = 200; count < 514; count++)
+    cs_stream(1, make_pulse(1, count, 256, 3), 200, 0, 0);
+  pulse = make_pulse(1, 514, 256);
+  pulse.stall_at = 100;
+  pulse.stall_cycles = 4000;
+  cs_stream(1, pulse, 200, 0, 0);
+  while (!digitizer1.stalling) @(posedge clk);
+
+  job = simple_job(63, 1, 258, 8, 8);
+  job.mode = 1;
+  job.aux_base = WORK + 40'h9000_0000;
+  submit_expect(job, 0, slot);
+  wait_job(job.tag, 2_000_000, record);
+  check_equal(record.status, 0, "job whose last pulse shares an open group");
+  check_equal(record.slot_bad, 0, "DONE_SLOT_BAD of that job");
+  reg_read("CH1_LAST_COUNT", value);
+  check(value == 513 || value == 514, $sformatf(
+        "LAST_COUNT %0d after the early write, 513 or 514", value));
+
+  // Lane 3 closes the group
+  cs_stream(1, make_pulse(1, 515, 256), 200, 0, 0);
+  wait_ingest(1, 515, 200_000, ok);
+  check(ok, "channel 1 finished");
+  cs_ingest_check(1, "early write at SUBMIT");
+endtask

@@ -117,6 +117,7 @@ $(eval $(call TB_CS_TEST,cs_reset,30))
 $(eval $(call TB_CS_TEST,cs_disable,31))
 $(eval $(call TB_CS_TEST,cs_abort_passes,32))
 $(eval $(call TB_CS_TEST,cs_queue,33))
+$(eval $(call TB_CS_TEST,cs_submit_group,34))
 
 .PHONY: tb tb-cs
 tb: $(TB_BIN)
