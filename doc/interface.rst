@@ -81,7 +81,10 @@ and ``tlast`` marks the last sample. A packet with ``tlast`` on its header beat
 is a pulse of zero samples. A channel accepts one beat per cycle while it is
 enabled and ring space allows. A channel whose ``CHn_CTRL.ENABLE`` is 0 accepts
 and discards every beat, and on enable it discards through the next ``tlast``
-as after reset.
+as after reset. A write of ``CHn_CTRL.ENABLE`` applies to the beats the channel
+accepts from the second cycle after the write's access phase. A beat accepted
+in the cycle right after the access phase is still handled with the old
+setting, so a header there is taken (or discarded) before the change.
 
 Pulse counts are compared modulo 2^32. Let E be the count the channel expects
 next (the last accepted count plus one) and d = (count - E) mod 2^32.
