@@ -299,10 +299,10 @@ equivalent, in 45 minutes on the shared machine under heavy load.
 - `test-top-stats` disables a channel only between packets, so in the RD
   build a pulse cut by ENABLE falling is not compared with the model at the
   top level (`test-top-cs_disable` does this in the CS build).
-- The interface specification does not say how soon a `CHn_CTRL.ENABLE`
-  write takes effect on the stream. A header sent right after the APB write
-  that cleared ENABLE was taken as a pulse of zero samples, so the tests
-  leave 32 cycles between an ENABLE write and the next packet.
+- The interface specification now says when a `CHn_CTRL.ENABLE` write
+  applies to the stream (from the second cycle after its access phase), but
+  no test sends a packet exactly at that boundary. The ingest tests leave 32
+  cycles between an ENABLE write and the next packet.
 - The CS write error tests put errors only on group writes that are made in
   one part. Where a pending job's last pulse allows an early write, the
   number of error responses depends on the split, which the specification
