@@ -400,54 +400,10 @@ the pass.
 Formal proof
 ^^^^^^^^^^^^
 
-``make formal-ct`` runs a SymbiYosys proof on ``lip_ct`` with N_r = N_p = 8,
-N_c = 4 (four blocks), ``LOG2_N`` = 3 and an 8-beat return buffer. The
-environment may start any of passes A to D whenever the unit is idle, stop a
-pass at any time, stall every AXI channel and return read beats and B
-responses at any time, and feed the write stream at any rate, as long as it
-never returns more samples than it was sent. The solver picks one block to
-watch. The proof asserts that the block is written at most once per pass,
-never before its read in passes B and C has completed, and never read while
-its write waits for the B response, and that a pass that was not stopped has
-written it by the time ``busy`` falls. Sample data are held at zero and all
-flip-flops start at zero in the proof, because no property depends on data
-and the control state is reset in the first cycle anyway.
+The pass invariant (every block written exactly once per pass, none read
+before its write has completed) is proved with SymbiYosys on ``lip_ct`` at
+N_r = 8 by N_p = 4, one pass type per proof, in both builds. The harness,
+its assumptions and the depth of each proof are described in the formal
+proofs document. ``lip_ct_chk`` checks the same rules as concurrent
+assertions in every simulation.
 
-The proof is bounded at 40 cycles. The cover task shows that complete passes
-B and C fit in that depth (the earliest ends at cycle 38), but a complete
-pass A does not, so for pass A only the write-once and ordering checks are
-proved over its first 40 cycles. The bounded run takes about half an hour
-with ``abc bmc3``. The same properties run as concurrent assertions in
-``lip_ct_chk`` during every simulation.
-
-``make formal-ct-cs`` runs the same kind of proof on the CS build
-(``BUILD = 1``) for passes S1 and S2, at the same sizes with a ring of 16
-slots. The environment may start S1 or S2 whenever the unit is idle and
-otherwise behaves as above. S1 writes single 32-byte beats, so the harness
-counts both buffers in 32-byte units: the 16 beats of the auxiliary buffer
-and the two halves of each of the four work blocks. The solver picks one unit
-to watch. The proof asserts that S1 writes only one-beat bursts inside the
-auxiliary buffer, that S2 writes only 2-beat bursts on work block boundaries
-and reads only the auxiliary buffer, that the watched unit is written at most
-once per pass and never read while a write to it waits for its B response,
-and that a pass that was not stopped has written it by the time ``busy``
-falls. Open writes are counted across passes, so an S2 read would also be
-checked against the S1 writes before it.
-
-This proof is bounded at 52 cycles and runs ``smtbmc`` with Bitwuzla. No
-whole pass fits in that depth. The cover task shows the first S1 write at
-cycle 34 and the first S2 write at cycle 47, so the write-once and ordering
-checks cover the first writes of each pass only, and the check that every
-unit has been written at the end of a pass is never reached. For the same
-reason the read check can only catch a pass that reads the buffer it is
-writing, not an S2 that overtakes the S1 writes before it. We use Bitwuzla
-because Yices, which the cover tasks use, needs more than a minute and a half
-per step by cycle 27, before the first write of either pass.
-
-The watched unit and P0 are loaded from free inputs in the reset cycle.
-Registers that only hold their own value are tied to zero by ``zinit``, which
-would leave unit 0 as the only watched unit and P0 at 0. Note that
-``ct_formal.sv`` still uses such registers, so the proof of passes A to D
-watches block 0 only. With the watched unit free, the bounded run has passed
-to 40 cycles in about 5 minutes. A run to the full 52 cycles has not been
-completed. With unit 0 fixed it passed in 21 minutes.

@@ -1,4 +1,4 @@
 # Synthesis and timing entry points
 -include $(sort $(wildcard syn/*/synth.mk))
--include $(sort $(wildcard dv/formal/*/formal.mk))
+-include dv/formal/formal.mk
 -include dv/mutants/eqy/eqy.mk

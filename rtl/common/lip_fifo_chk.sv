@@ -3,12 +3,14 @@
 module lip_fifo_chk #(
     parameter int WIDTH   = 32,
     parameter int DEPTH   = 4,
+    parameter bit USE_RAM = 1'b0,
     parameter int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               in_valid,
     input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
@@ -53,6 +55,45 @@ module lip_fifo_chk #(
       out_data
   ))
   else $error("%m: head changed while stalled");
+
+  // Every entry leaves once, in order and unchanged
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] entries[DEPTH];
+  logic [PTR_W-1:0] head;
+  logic [PTR_W-1:0] tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head <= '0;
+      tail <= '0;
+    end else begin
+      if (push) begin
+        entries[tail] <= in_data;
+        tail <= (tail == PTR_W'(DEPTH - 1)) ? '0 : tail + PTR_W'(1);
+      end
+      if (pop) head <= (head == PTR_W'(DEPTH - 1)) ? '0 : head + PTR_W'(1);
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == entries[head])
+  else $error("%m: entry lost, repeated or out of order");
+
+  // The flop kind shows the head in the cycle after the push. The RAM kind
+  // can leave the head empty while a read is on its way, for two cycles at most.
+  localparam int HEAD_WAIT = USE_RAM ? 2 : 0;
+
+  logic [2:0] waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || out_valid || count == '0) waiting <= '0;
+    else if (waiting != 3'd7) waiting <= waiting + 3'd1;
+  end
+
+  a_head_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting <= 3'(HEAD_WAIT))
+  else $error("%m: head empty for %0d cycles with %0d entries", waiting, count);
 
 endmodule
 `endif

@@ -7,6 +7,7 @@ bind lip_skid lip_skid_chk #(
     .rst_n    (rst_n),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data)

@@ -7,6 +7,7 @@ module lip_skid_chk #(
     input logic             rst_n,
     input logic             in_valid,
     input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
     input logic             out_valid,
     input logic             out_ready,
     input logic [WIDTH-1:0] out_data
@@ -38,6 +39,29 @@ module lip_skid_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(out_data))
   else $error("%m: output changed while stalled");
+
+  // Every entry leaves once, in order and unchanged
+  logic [WIDTH-1:0] entries[2];
+  logic head;
+  logic tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head <= 1'b0;
+      tail <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        entries[tail] <= in_data;
+        tail <= !tail;
+      end
+      if (out_valid && out_ready) head <= !head;
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_ready |-> out_data == entries[head])
+  else $error("%m: entry lost, repeated or out of order");
 
 endmodule
 `endif

@@ -235,6 +235,35 @@ module lip_ct_chk
       end
     end
 
+    // Writes stay in the buffer of the pass, reads in the buffer they need
+    addr_t aw_offset;
+    addr_t ar_work_offset;
+    addr_t ar_aux_offset;
+    addr_t aux_bytes;
+
+    assign aw_offset = aw_addr - ((pass_q == PASS_S1) ? aux_base : work_base);
+    assign ar_work_offset = ar_addr - work_base;
+    assign ar_aux_offset = ar_addr - aux_base;
+    assign aux_bytes = addr_t'(32) << (5'(log2_nr) + 5'(log2_np) - 5'd2);
+
+    a_write_pass :
+    assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> writes_pass);
+    a_write_in_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && aw_ready |-> aw_offset < (addr_t'(blocks) << ((pass_q == PASS_S1) ? 5 : 6)));
+    a_s1_burst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && aw_ready && pass_q == PASS_S1 |-> aw_len == '0);
+    a_s2_burst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && aw_ready && pass_q == PASS_S2 |-> aw_len == axi_len_t'(1) && aw_offset[5:0] == '0);
+    a_read_aux :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && ar_ready && pass_q == PASS_S2 |-> ar_aux_offset < aux_bytes);
+    a_read_work :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && ar_ready && block_pass |-> ar_work_offset < (addr_t'(blocks) << 6));
+
     a_write_once :
     assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid && aw_ready |-> !written[aw_block]);

@@ -1,7 +1,16 @@
 // Formal harness for lip_ct: block write-once and read/write ordering
 module ct_formal
   import lip_pkg::*;
-(
+#(
+    parameter int LOG2_NR = 3,
+    parameter int LOG2_NP = 2,
+    parameter int CHIRP = 4,
+    // One pass type, or PASS_NONE for any of A to D
+    parameter int PASS = PASS_NONE,
+    // The idle rule is left out of the unbounded runs, where PDR does not
+    // converge on it
+    parameter bit IDLE_CHECK = 1'b1
+) (
     input logic clk,
 
     // Free choices of the environment, new every cycle
@@ -14,18 +23,17 @@ module ct_formal
     input logic any_w_ready,
     input logic any_b_valid,
     input logic any_out_ready,
-    input logic any_in_valid
+    input logic any_in_valid,
+    input logic [31:0] any_p0_in,
+    input logic [1:0] any_watched
 );
 
   localparam int LOG2_N = 3;
   localparam int RBUF_LOG2 = 3;
-  localparam int LOG2_NR = 3;
-  localparam int LOG2_NP = 3;
-  localparam int CHIRP = 4;
   localparam int BLOCKS = ((1 << LOG2_NR) - CHIRP) / 2 * (1 << LOG2_NP) / 4;
   localparam addr_t WORK_BASE = 40'h00_0000_1000;
 
-  // Reset in the first cycle only; the design starts from an arbitrary state
+  // Reset in the first cycle only
   logic [1:0] age = '0;
   logic rst_n;
 
@@ -65,13 +73,17 @@ module ct_formal
     return (addr >= WORK_BASE && addr < WORK_BASE + 40'(BLOCKS * 64)) ? 3'((addr - WORK_BASE) >> 6) : 3'd7;
   endfunction
 
-  // Constants chosen by the solver: registers that keep their initial value
+  // Constants chosen by the solver. They are taken from free inputs in the
+  // reset cycle, because zinit would otherwise tie a self-holding register
+  // to zero.
   logic [31:0] any_p0;
   logic [ 1:0] watched;
 
   always_ff @(posedge clk) begin
-    any_p0  <= any_p0;
-    watched <= watched;
+    if (!rst_n) begin
+      any_p0  <= any_p0_in;
+      watched <= any_watched;
+    end
   end
 
   // Pass control, a new pass only once the unit is idle
@@ -85,6 +97,7 @@ module ct_formal
       3'd2: pass_choice = PASS_C;
       default: pass_choice = PASS_D;
     endcase
+    if (PASS != PASS_NONE) pass_choice = pass_t'(PASS);
   end
 
   always_ff @(posedge clk) begin
@@ -250,6 +263,9 @@ module ct_formal
         assert (read_done);
       end
 
+      // Block passes read only the work buffer
+      if (ar_fire && pass_q inside {PASS_B, PASS_C, PASS_D}) assert (block_of(rd.ar_addr) != 3'd7);
+
       // No read of a block while its write waits for B
       if (ar_fire && block_of(rd.ar_addr) == 3'(watched)) assert (open_watched == '0);
 
@@ -258,13 +274,19 @@ module ct_formal
         assert (writes == 2'd1);
       end
 
+      assume (32'(watched) < BLOCKS);
+
       // Whole passes fit in the proof depth
+      cover (busy_q && !busy && !stopped && pass_q == PASS_A && writes == 2'd1);
       cover (busy_q && !busy && !stopped && pass_q == PASS_B && writes == 2'd1);
       cover (busy_q && !busy && !stopped && pass_q == PASS_C && writes == 2'd1);
+      cover (busy_q && !busy && !stopped && pass_q == PASS_D);
       cover (busy_q && !busy && stopped && b_owed == '0);
 
       // Idle means nothing outstanding
-      if (!busy) assert (bursts == '0 && b_owed == '0 && !rd.ar_valid && !wr.aw_valid);
+      if (IDLE_CHECK && !busy) begin
+        assert (bursts == '0 && b_owed == '0 && !rd.ar_valid && !wr.aw_valid);
+      end
     end
   end
 

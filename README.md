@@ -104,7 +104,7 @@ cores, at most four.
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
 | `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
-| `make formal-ct`, `make formal-ct-cs` | SymbiYosys bounded proofs of the corner-turn pass invariant, passes A to D and passes S1 and S2 |
+| `make formal` | every SymbiYosys proof, one line each with its kind (unbounded, or bounded with its depth) and CPU time; `make formal-ct` and `make formal-ct-cs` run the corner-turn proofs of one build |
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
 OpenROAD-flow-scripts with ASAP7, gcc, Python 3 with NumPy and mpmath.
@@ -245,14 +245,14 @@ three rows at a time on the shared machine).
   No other unit has a layout, and the gate-level run of a top-level test on a
   synthesized netlist has not been done (only `make gls-csr`).
 - `make coverage` and `make formal` are not in CI yet, although every unit
-  now runs at the top level. `make formal-ct` is a bounded proof to depth 40
-  of passes A to D (about 27 minutes); pass A does not complete within that
-  depth and no unbounded proof converged.
-  `make formal-ct-cs` (passes S1 and S2, bounded at 52 cycles) has passed
-  only to 40 cycles; the run to 52 has not been completed, and no whole S1
-  or S2 pass fits in that depth. The proof of passes A to D watches block 0
-  only, because its watched block is tied to zero by the initial-value
-  setting (the CS proof loads it from a free input).
+  now runs at the top level.
+- In `make formal` the corner-turn proofs of passes A, S1 and S2 are bounded
+  at 40 cycles to fit the CI budget, short of a whole pass (A ends at cycle 59
+  at the proof sizes), so the check that every block is written by the end of
+  those passes is not reached. Passes B, C, D and S3 are bounded just past a
+  whole pass. No corner-turn property is proved unbounded, because PDR did not
+  converge on them. The ten proofs took 862 s of CPU time, over the 10 minutes
+  allowed in CI. `lip_seq` and `lip_axi` have no formal proof.
 - CI time has not been measured on this tree, and it is likely over the
   limits. A run of `.ci/run` on six cores of the shared machine had passed
   lint, every unit test and 25 of the 27 top-level tests after 35 minutes
