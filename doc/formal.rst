@@ -21,8 +21,7 @@ Results
 -------
 
 Measured with ``make -j3 formal`` on a shared machine. The ten proofs took
-862 s of CPU time in all, which is over the 10 minutes that CI allows for
-them, mostly because of S1 and S2.
+425 s of CPU time in all, and 11 minutes of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -34,11 +33,11 @@ them, mostly because of S1 and S2.
    * - ``fifo_flops``
      - ``lip_fifo``, 4 entries of 2 bits in flops
      - unbounded
-     - 1 s
+     - 2 s
    * - ``fifo_ram``
      - ``lip_fifo``, 8 entries of 2 bits on a RAM
      - unbounded
-     - 60 s
+     - 71 s
    * - ``skid``
      - ``lip_skid``, 2 bits
      - unbounded
@@ -46,27 +45,27 @@ them, mostly because of S1 and S2.
    * - ``ct_pass_a``
      - ``lip_ct`` RD build, pass A
      - bounded, depth 40
-     - 68 s
+     - 73 s
    * - ``ct_pass_b``
      - ``lip_ct`` RD build, pass B
      - bounded, depth 32
-     - 64 s
+     - 65 s
    * - ``ct_pass_c``
      - ``lip_ct`` RD build, pass C
      - bounded, depth 32
-     - 61 s
+     - 63 s
    * - ``ct_pass_d``
      - ``lip_ct`` RD build, pass D
      - bounded, depth 26
-     - 11 s
+     - 10 s
    * - ``ct_pass_s1``
      - ``lip_ct`` CS build, pass S1
-     - bounded, depth 40
-     - 286 s
+     - bounded, depth 36
+     - 52 s
    * - ``ct_pass_s2``
      - ``lip_ct`` CS build, pass S2
-     - bounded, depth 40
-     - 295 s
+     - bounded, depth 36
+     - 73 s
    * - ``ct_pass_s3``
      - ``lip_ct`` CS build, pass S3
      - bounded, depth 26
@@ -127,12 +126,13 @@ at 24. S1 writes its first watched unit at cycle 29, and no complete S1 or S2
 pass was found within 46 cycles.
 
 Passes B, C, D and S3 are bounded just past their shortest whole pass, so
-every check, including the one at the end of the pass, is reached. Passes A,
-S1 and S2 are bounded at 40 cycles to keep ``make formal`` within the CI
-budget. For them the write-once, buffer and ordering checks hold for the
-first 40 cycles, but the end-of-pass and idle checks after the pass are not
-reached. PDR did not converge on any pass within 15 minutes,
-so no corner-turn property is proved unbounded.
+every check, including the one at the end of the pass, is reached. Pass A is
+bounded at 40 cycles and S1 and S2 at 36 to keep ``make formal`` within the
+CI budget (S1 and S2 at 40 cycles took 286 s and 295 s each). For them the
+write-once, buffer and ordering checks hold over those cycles, but the
+end-of-pass and idle checks after the pass are not reached. PDR did not
+converge on any pass within 15 minutes, so no corner-turn property is proved
+unbounded.
 
 FIFO and skid buffer
 --------------------

@@ -8,9 +8,9 @@ cover
 
 [options]
 pass_s1: mode bmc
-pass_s1: depth 40
+pass_s1: depth 36
 pass_s2: mode bmc
-pass_s2: depth 40
+pass_s2: depth 36
 pass_s3: mode bmc
 pass_s3: depth 26
 cover: mode cover

@@ -246,13 +246,13 @@ three rows at a time on the shared machine).
   synthesized netlist has not been done (only `make gls-csr`).
 - `make coverage` and `make formal` are not in CI yet, although every unit
   now runs at the top level.
-- In `make formal` the corner-turn proofs of passes A, S1 and S2 are bounded
-  at 40 cycles to fit the CI budget, short of a whole pass (A ends at cycle 59
-  at the proof sizes), so the check that every block is written by the end of
-  those passes is not reached. Passes B, C, D and S3 are bounded just past a
-  whole pass. No corner-turn property is proved unbounded, because PDR did not
-  converge on them. The ten proofs took 862 s of CPU time, over the 10 minutes
-  allowed in CI. `lip_seq` and `lip_axi` have no formal proof.
+- In `make formal` the corner-turn proofs of pass A (40 cycles) and passes S1
+  and S2 (36 cycles) are bounded short of a whole pass to fit the CI budget
+  (A ends at cycle 59 at the proof sizes), so the check that every block is
+  written by the end of those passes is not reached. Passes B, C, D and S3
+  are bounded just past a whole pass. No corner-turn property is proved
+  unbounded, because PDR did not converge on them. `lip_seq` and `lip_axi`
+  have no formal proof.
 - CI time has not been measured on this tree, and it is likely over the
   limits. A run of `.ci/run` on six cores of the shared machine had passed
   lint, every unit test and 25 of the 27 top-level tests after 35 minutes
