@@ -245,6 +245,11 @@ def apply(ident, workdir, jobs):
     rows = [row for row in read_table() if row[0] == ident]
     if len(rows) != 1:
         sys.exit(f"{ident}: not one row of the table")
+
+    # Under make -n the row's own makes would only print, and it would survive
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    if flags and not flags[0].startswith("-") and "n" in flags[0]:
+        sys.exit(f"{ident}: not run under make -n")
     os.makedirs(workdir, exist_ok=True)
     verdict = run_one(rows[0], workdir, jobs)
     with open(verdict_path(workdir, ident), "w") as out:

@@ -1,6 +1,7 @@
 # SymbiYosys proofs, one line of result each
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 900
+CI_TARGETS += formal
 
 # name, folder, sby file, task
 FORMAL_PROOFS := \
