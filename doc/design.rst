@@ -132,7 +132,8 @@ through the two FFTs. ``spmul_in``/``spmul_out`` carry the Φ1 multiply,
 ``spmul_in2``/``spmul_out2`` the Φ2 multiply with the range window and
 ``spmul_in3``/``spmul_out3`` the Φ3 multiply with the azimuth window, all
 one lane at one sample per cycle. The RD build leaves the second and third
-pairs idle. In pass T ``lip_spmul`` writes entry i of the store from line 0
+pairs idle. The CS build in turn has no pass R, A, W or C logic in
+``lip_spmul`` and ``lip_phgen`` and ties their RD ports idle. In pass T ``lip_spmul`` writes entry i of the store from line 0
 (low word) and line 1 (high word).
 
 Raw tap. ``lip_ct`` copies the raw int16 samples that the datapath takes in

@@ -31,6 +31,6 @@ lint_off -rule CMPCONST -file "*rtl/common/lip_fifo_chk.sv"
 // leaves it unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/lip_raw_if.sv" -match "*data_odd*"
 
-// The CS build has no spectrum store in lip_spmul (its windows live in
-// lip_spmul_cs), so the store port signals of the RD datapath go unread.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/spmul/lip_spmul.sv" -match "*ram_*"
+// The CS build has no lip_rcmc and no pass C, so lip_phgen drives its
+// shift interface with constants and nothing reads it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/lip_shift_if.sv"

@@ -73,6 +73,6 @@ bind lip_phgen lip_phgen_chk u_phgen_chk (
     .phasor_data  (phasor.phasor),
     .geo_start    (geo_start),
     .bank_full    (bank_full),
-    .geo_bank     (2'(1) << geo_group[0])
+    .geo_bank     (2'(1) << geo_bank)
 );
 `endif

@@ -2,8 +2,8 @@
 // Passes R and W write the store as beats arrive. Passes A and C run one
 // free-running pipeline (store read, window scaling, complex multiply) into an
 // output FIFO, and a beat only enters when the FIFO is sure to have room for
-// it, so nothing in the pipeline ever waits on out.ready. The CS build adds
-// passes T and S2 in lip_spmul_cs, which shares the in and out ports.
+// it, so nothing in the pipeline ever waits on out.ready. The CS build has
+// none of this and runs passes T and S2 in lip_spmul_cs on the same ports.
 module lip_spmul
   import lip_pkg::*;
 #(
@@ -44,136 +44,139 @@ module lip_spmul
     cplx_t [LANES-1:0] data;
   } beat_t;
 
-  // Pass state
+  // Seen by the bound checker in both builds
   pass_t pass_type;
-  logic active;
-  logic flush;
-  logic store_pass;
   logic mult_pass;
-  logic [LOG2_N-1:0] index;
-
-  // Entry
   logic fire;
-  logic rd_in_ready;
-  logic can_enter;
   logic [OCC_W-1:0] occupancy;
-  logic pop;
-
-  // Pipeline
   logic [PIPE_LAT-1:0] valid_pipe;
-  ctl_t ctl_pipe[PIPE_LAT];
-  cplx_t [LANES-1:0] data_pipe[SCALE_LAT];
-  cplx_t [LANES-1:0] phasor_pipe[RAM_RD_LAT];
-  logic [PIPE_LAT-1:0] is_c_pipe;
-  cplx_t store_rdata;
-  cplx_t store_delay[FP_MUL_LAT];
-  cplx_t [LANES-1:0] scaled;
-  cplx_t [LANES-1:0] coeff;
-  cplx_t [LANES-1:0] product;
-  logic ram_en;
-  logic ram_we;
-  logic [LOG2_N-1:0] ram_addr;
-  cplx_t ram_wdata;
-
-  // Output FIFO
-  beat_t fifo_in;
-  beat_t fifo_out;
   logic fifo_rst_n;
   logic fifo_in_ready;
-  logic rd_out_valid;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-
-  // Pass control. Busy answers start and stop at once, as the sequencer
-  // expects, and the rest of the unit runs from local copies of them so that
-  // their fan-out stays off the sequencer register.
-  logic start_q;
-  logic done;
   logic rd_busy;
   logic cs_busy;
 
-  assign done = (store_pass && fire && in.eop) || (mult_pass && pop && out.eop);
+  // Passes R, A, W and C in the RD build, T and S2 of lip_spmul_cs in the CS build
+  if (BUILD == BUILD_RD) begin : g_rd
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_q <= 1'b0;
-      flush <= 1'b0;
-      rd_busy <= 1'b0;
-    end else begin
-      start_q <= pass.ctl.start;
-      flush   <= pass.ctl.stop;
-      if (pass.ctl.stop) rd_busy <= 1'b0;
-      else if (pass.ctl.start) rd_busy <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
-      else if (done) rd_busy <= 1'b0;
+    // Pass state
+    logic active;
+    logic flush;
+    logic store_pass;
+    logic [LOG2_N-1:0] index;
+
+    // Entry
+    logic rd_in_ready;
+    logic can_enter;
+    logic pop;
+
+    // Pipeline
+    ctl_t ctl_pipe[PIPE_LAT];
+    cplx_t [LANES-1:0] data_pipe[SCALE_LAT];
+    cplx_t [LANES-1:0] phasor_pipe[RAM_RD_LAT];
+    logic [PIPE_LAT-1:0] is_c_pipe;
+    cplx_t store_rdata;
+    cplx_t store_delay[FP_MUL_LAT];
+    cplx_t [LANES-1:0] scaled;
+    cplx_t [LANES-1:0] coeff;
+    cplx_t [LANES-1:0] product;
+    logic ram_en;
+    logic ram_we;
+    logic [LOG2_N-1:0] ram_addr;
+    cplx_t ram_wdata;
+
+    // Output FIFO
+    beat_t fifo_in;
+    beat_t fifo_out;
+    logic rd_out_valid;
+
+    // Pass control. Busy answers start and stop at once, as the sequencer
+    // expects, and the rest of the unit runs from local copies of them so that
+    // their fan-out stays off the sequencer register.
+    logic start_q;
+    logic done;
+
+    assign done = (store_pass && fire && in.eop) || (mult_pass && pop && out.eop);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        start_q <= 1'b0;
+        flush   <= 1'b0;
+        rd_busy <= 1'b0;
+      end else begin
+        start_q <= pass.ctl.start;
+        flush   <= pass.ctl.stop;
+        if (pass.ctl.stop) rd_busy <= 1'b0;
+        else if (pass.ctl.start) rd_busy <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
+        else if (done) rd_busy <= 1'b0;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active <= 1'b0;
-      pass_type <= PASS_NONE;
-    end else if (pass.ctl.stop || flush) begin
-      active <= 1'b0;
-    end else if (start_q) begin
-      pass_type <= pass.ctl.pass;
-      active <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
-    end else if (done) begin
-      active <= 1'b0;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        active <= 1'b0;
+        pass_type <= PASS_NONE;
+      end else if (pass.ctl.stop || flush) begin
+        active <= 1'b0;
+      end else if (start_q) begin
+        pass_type <= pass.ctl.pass;
+        active <= pass.ctl.pass inside {PASS_R, PASS_A, PASS_W, PASS_C};
+      end else if (done) begin
+        active <= 1'b0;
+      end
     end
-  end
 
-  assign store_pass = active && (pass_type inside {PASS_R, PASS_W});
-  assign mult_pass  = active && (pass_type inside {PASS_A, PASS_C});
+    assign store_pass = active && (pass_type inside {PASS_R, PASS_W});
+    assign mult_pass  = active && (pass_type inside {PASS_A, PASS_C});
 
-  // Entry of one beat
-  assign can_enter  = occupancy < OCC_W'(FIFO_DEPTH);
+    // Entry of one beat
+    assign can_enter  = occupancy < OCC_W'(FIFO_DEPTH);
 
-  always_comb begin
-    rd_in_ready = 1'b0;
-    phasor.ready = 1'b0;
-    if (store_pass) begin
-      rd_in_ready = 1'b1;
-    end else if (mult_pass && pass_type == PASS_A) begin
-      rd_in_ready = can_enter;
-    end else if (mult_pass) begin
-      rd_in_ready = can_enter && phasor.valid;
-      phasor.ready = can_enter && in.valid;
+    always_comb begin
+      rd_in_ready  = 1'b0;
+      phasor.ready = 1'b0;
+      if (store_pass) begin
+        rd_in_ready = 1'b1;
+      end else if (mult_pass && pass_type == PASS_A) begin
+        rd_in_ready = can_enter;
+      end else if (mult_pass) begin
+        rd_in_ready  = can_enter && phasor.valid;
+        phasor.ready = can_enter && in.valid;
+      end
     end
-  end
 
-  assign fire = in.valid && rd_in_ready;
+    assign fire = in.valid && rd_in_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start_q) begin
-      index <= '0;
-    end else if (fire) begin
-      index <= (pass_type == PASS_A && in.last) ? '0 : index + 1'b1;
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush || start_q) begin
+        index <= '0;
+      end else if (fire) begin
+        index <= (pass_type == PASS_A && in.last) ? '0 : index + 1'b1;
+      end
     end
-  end
 
-  // Beats in the pipeline or the FIFO
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      occupancy <= '0;
-    end else if ((fire && mult_pass) != pop) begin
-      occupancy <= pop ? occupancy - 1'b1 : occupancy + 1'b1;
+    // Beats in the pipeline or the FIFO
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        occupancy <= '0;
+      end else if ((fire && mult_pass) != pop) begin
+        occupancy <= pop ? occupancy - 1'b1 : occupancy + 1'b1;
+      end
     end
-  end
 
-  // Spectrum store
-  always_comb begin
-    ram_en = fire;
-    ram_we = store_pass;
-    ram_addr = index;
-    ram_wdata = in.data[0];
-    if (pass_type == PASS_R) begin
-      ram_wdata.im = {~in.data[0].im[FP_W-1], in.data[0].im[FP_W-2:0]};
-    end else if (pass_type == PASS_C) begin
-      ram_addr = phasor.win_idx[0][LOG2_N-1:0];
+    // Spectrum store
+    always_comb begin
+      ram_en = fire;
+      ram_we = store_pass;
+      ram_addr = index;
+      ram_wdata = in.data[0];
+      if (pass_type == PASS_R) begin
+        ram_wdata.im = {~in.data[0].im[FP_W-1], in.data[0].im[FP_W-2:0]};
+      end else if (pass_type == PASS_C) begin
+        ram_addr = phasor.win_idx[0][LOG2_N-1:0];
+      end
     end
-  end
 
-  // The CS build keeps its windows in lip_spmul_cs and has no spectrum here
-  if (BUILD == BUILD_RD) begin : g_store
     lip_ram_sp #(
         .WIDTH(CPLX_W),
         .DEPTH(DEPTH)
@@ -185,130 +188,83 @@ module lip_spmul
         .wdata(ram_wdata),
         .rdata(store_rdata)
     );
-  end else begin : g_no_store
-    assign store_rdata = '0;
-  end
 
-  // Pipeline registers
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      valid_pipe <= '0;
-    end else begin
-      valid_pipe <= {valid_pipe[PIPE_LAT-2:0], fire && mult_pass};
+    // Pipeline registers
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        valid_pipe <= '0;
+      end else begin
+        valid_pipe <= {valid_pipe[PIPE_LAT-2:0], fire && mult_pass};
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    ctl_pipe[0] <= '{last: in.last, eop: in.eop, tag: in.tag};
-    data_pipe[0] <= in.data;
-    phasor_pipe[0] <= phasor.phasor;
-    is_c_pipe <= {is_c_pipe[PIPE_LAT-2:0], pass_type == PASS_C};
-    store_delay[0] <= store_rdata;
-    for (int stage = 1; stage < PIPE_LAT; stage++) ctl_pipe[stage] <= ctl_pipe[stage-1];
-    for (int stage = 1; stage < SCALE_LAT; stage++) data_pipe[stage] <= data_pipe[stage-1];
-    for (int stage = 1; stage < RAM_RD_LAT; stage++) phasor_pipe[stage] <= phasor_pipe[stage-1];
-    for (int stage = 1; stage < FP_MUL_LAT; stage++) store_delay[stage] <= store_delay[stage-1];
-  end
+    always_ff @(posedge clk) begin
+      ctl_pipe[0] <= '{last: in.last, eop: in.eop, tag: in.tag};
+      data_pipe[0] <= in.data;
+      phasor_pipe[0] <= phasor.phasor;
+      is_c_pipe <= {is_c_pipe[PIPE_LAT-2:0], pass_type == PASS_C};
+      store_delay[0] <= store_rdata;
+      for (int stage = 1; stage < PIPE_LAT; stage++) ctl_pipe[stage] <= ctl_pipe[stage-1];
+      for (int stage = 1; stage < SCALE_LAT; stage++) data_pipe[stage] <= data_pipe[stage-1];
+      for (int stage = 1; stage < RAM_RD_LAT; stage++) phasor_pipe[stage] <= phasor_pipe[stage-1];
+      for (int stage = 1; stage < FP_MUL_LAT; stage++) store_delay[stage] <= store_delay[stage-1];
+    end
 
-  // Window times phasor, or the store word as it is
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    lip_cmul_real u_scale (
-        .clk(clk),
-        .en (1'b1),
-        .x  (phasor_pipe[RAM_RD_LAT-1][lane]),
-        .w  (store_rdata.re),
-        .y  (scaled[lane])
-    );
+    // Window times phasor, or the store word as it is
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      lip_cmul_real u_scale (
+          .clk(clk),
+          .en (1'b1),
+          .x  (phasor_pipe[RAM_RD_LAT-1][lane]),
+          .w  (store_rdata.re),
+          .y  (scaled[lane])
+      );
 
-    assign coeff[lane] = is_c_pipe[SCALE_LAT-1] ? scaled[lane] : store_delay[FP_MUL_LAT-1];
+      assign coeff[lane] = is_c_pipe[SCALE_LAT-1] ? scaled[lane] : store_delay[FP_MUL_LAT-1];
 
-    lip_cmul u_mult (
-        .clk(clk),
-        .en (1'b1),
-        .x  (data_pipe[SCALE_LAT-1][lane]),
-        .w  (coeff[lane]),
-        .y  (product[lane])
-    );
-  end
+      lip_cmul u_mult (
+          .clk(clk),
+          .en (1'b1),
+          .x  (data_pipe[SCALE_LAT-1][lane]),
+          .w  (coeff[lane]),
+          .y  (product[lane])
+      );
+    end
 
-  // Output FIFO
-  always_comb begin
-    fifo_in.ctl  = ctl_pipe[PIPE_LAT-1];
-    fifo_in.data = product;
-    if (!is_c_pipe[PIPE_LAT-1]) fifo_in.data[1] = '0;
-  end
+    // Output FIFO
+    always_comb begin
+      fifo_in.ctl  = ctl_pipe[PIPE_LAT-1];
+      fifo_in.data = product;
+      if (!is_c_pipe[PIPE_LAT-1]) fifo_in.data[1] = '0;
+    end
 
-  assign fifo_rst_n = rst_n && !flush;
+    assign fifo_rst_n = rst_n && !flush;
 
-  lip_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (fifo_rst_n),
-      .in_valid (valid_pipe[PIPE_LAT-1]),
-      .in_ready (fifo_in_ready),
-      .in_data  (fifo_in),
-      .out_valid(rd_out_valid),
-      .out_ready(out.ready),
-      .out_data (fifo_out),
-      .count    (fifo_count)
-  );
-
-  assign pop = rd_out_valid && out.ready;
-
-  // Chirp scaling lanes, or idle ports in the RD build
-  if (BUILD == BUILD_CS) begin : g_cs
-    logic cs_in_ready;
-    logic cs_out_valid;
-    cplx_t cs_out_data;
-    logic cs_out_last;
-    logic cs_out_eop;
-    tag_t cs_out_tag;
-
-    lip_spmul_cs #(
-        .LOG2_N(LOG2_N)
-    ) u_cs (
+    lip_fifo #(
+        .WIDTH($bits(beat_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_out_fifo (
         .clk      (clk),
-        .rst_n    (rst_n),
-        .pass     (pass),
-        .busy     (cs_busy),
-        .in_valid (in.valid),
-        .in_ready (cs_in_ready),
-        .in_data  (in.data[0]),
-        .in_last  (in.last),
-        .in_eop   (in.eop),
-        .in_tag   (in.tag),
-        .out_valid(cs_out_valid),
+        .rst_n    (fifo_rst_n),
+        .in_valid (valid_pipe[PIPE_LAT-1]),
+        .in_ready (fifo_in_ready),
+        .in_data  (fifo_in),
+        .out_valid(rd_out_valid),
         .out_ready(out.ready),
-        .out_data (cs_out_data),
-        .out_last (cs_out_last),
-        .out_eop  (cs_out_eop),
-        .out_tag  (cs_out_tag),
-        .in2      (in2),
-        .out2     (out2),
-        .in3      (in3),
-        .out3     (out3),
-        .phasor1  (phasor1),
-        .phasor2  (phasor2),
-        .phasor3  (phasor3)
+        .out_data (fifo_out),
+        .count    (fifo_count)
     );
 
-    // Only one side is active in a pass, so the ports simply merge
-    assign in.ready = rd_in_ready || cs_in_ready;
-    assign out.valid = rd_out_valid || cs_out_valid;
-    assign out.data = cs_out_valid ? {CPLX_W'(0), cs_out_data} : fifo_out.data;
-    assign out.last = cs_out_valid ? cs_out_last : fifo_out.ctl.last;
-    assign out.eop = cs_out_valid ? cs_out_eop : fifo_out.ctl.eop;
-    assign out.tag = cs_out_valid ? cs_out_tag : fifo_out.ctl.tag;
-  end else begin : g_rd
-    assign cs_busy = 1'b0;
+    assign pop = rd_out_valid && out.ready;
+
     assign in.ready = rd_in_ready;
     assign out.valid = rd_out_valid;
     assign out.data = fifo_out.data;
     assign out.last = fifo_out.ctl.last;
     assign out.eop = fifo_out.ctl.eop;
     assign out.tag = fifo_out.ctl.tag;
+
+    assign cs_busy = 1'b0;
     assign in2.ready = 1'b0;
     assign in3.ready = 1'b0;
     assign out2.valid = 1'b0;
@@ -324,6 +280,52 @@ module lip_spmul
     assign phasor1.ready = 1'b0;
     assign phasor2.ready = 1'b0;
     assign phasor3.ready = 1'b0;
+
+  end else begin : g_cs
+
+    cplx_t cs_out_data;
+
+    lip_spmul_cs #(
+        .LOG2_N(LOG2_N)
+    ) u_cs (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .pass     (pass),
+        .busy     (cs_busy),
+        .in_valid (in.valid),
+        .in_ready (in.ready),
+        .in_data  (in.data[0]),
+        .in_last  (in.last),
+        .in_eop   (in.eop),
+        .in_tag   (in.tag),
+        .out_valid(out.valid),
+        .out_ready(out.ready),
+        .out_data (cs_out_data),
+        .out_last (out.last),
+        .out_eop  (out.eop),
+        .out_tag  (out.tag),
+        .in2      (in2),
+        .out2     (out2),
+        .in3      (in3),
+        .out3     (out3),
+        .phasor1  (phasor1),
+        .phasor2  (phasor2),
+        .phasor3  (phasor3)
+    );
+
+    assign out.data = {CPLX_W'(0), cs_out_data};
+    assign phasor.ready = 1'b0;
+
+    assign rd_busy = 1'b0;
+    assign pass_type = PASS_NONE;
+    assign mult_pass = 1'b0;
+    assign fire = 1'b0;
+    assign occupancy = '0;
+    assign valid_pipe = '0;
+    assign fifo_rst_n = rst_n;
+    assign fifo_in_ready = 1'b1;
+    assign fifo_count = '0;
+
   end
 
   assign busy = rd_busy || cs_busy;
