@@ -99,9 +99,20 @@ Pass control
 ------------
 
 ``busy`` rises at the edge that takes ``start`` of a pass C and falls when
-the last beat of the pass (``eop``) leaves the output FIFO. A ``stop``
-clears the unit in one cycle. The CS build has no ``lip_rcmc``, and
-``lip_top`` ties its ``busy`` and ``shift_sat`` low there.
+the last beat of the pass (``eop``) leaves the output FIFO. At the edge that
+takes ``stop``, ``busy`` and both readies fall, and ``out.valid`` and
+``shift_sat`` are low from the next cycle on. The CS build has no
+``lip_rcmc``, and ``lip_top`` ties its ``busy`` and ``shift_sat`` low there.
+
+Only ``busy``, the input enable and ``shift_sat`` see the raw ``start`` and
+``stop``. The rest of the unit runs from registered copies. The pipeline,
+the window ring pointers and the output FIFO clear one cycle after a
+``stop`` and one cycle after the last beat of a pass, so they are already
+clear when the next pass starts. The line and group counts load one cycle
+after ``start``, which is early enough because no beat issues before its
+line's shift word has been taken. A pass must therefore not start in the cycle right after a ``stop`` or after
+the last output beat. ``lip_seq`` never does this, and ``lip_rcmc_chk``
+asserts it.
 
 Verification
 ------------

@@ -67,6 +67,9 @@ module lip_rcmc
 
   // Pass state
   logic active;
+  logic start_q;
+  logic flush;
+  logic finished;
   logic clear;
   logic [PAIR_W-1:0] line_pairs;
   logic [CELL_W-1:0] line_cells;
@@ -144,13 +147,17 @@ module lip_rcmc
   logic fifo_rst_n;
   logic fifo_push;
   logic fifo_in_ready;
+  logic fifo_out_valid;
   logic pop;
   logic [COUNT_W-1:0] fifo_count;
   logic [COUNT_W+1:0] fifo_level;
   beat_t fifo_in;
   beat_t fifo_out;
 
-  // Pass control
+  // Pass control. Busy and active answer start and stop at once. The
+  // pipeline clears from registered copies of stop and of the pass end, so
+  // it is already clear when the next pass starts, and the pass length
+  // loads from the registered start before the first beat can issue.
   assign start_pairs = PAIR_W'((((LOG2_N_MAX + 1)'(1) << pass.ctl.prm.log2_nr)
       - pass.ctl.prm.chirp_len) >> 1);
 
@@ -172,17 +179,29 @@ module lip_rcmc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      start_q  <= 1'b0;
+      flush    <= 1'b0;
+      finished <= 1'b0;
+    end else begin
+      start_q  <= pass.ctl.start;
+      flush    <= pass.ctl.stop;
+      finished <= pop && out.eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       line_pairs  <= '0;
       line_cells  <= '0;
       group_count <= '0;
-    end else if (pass.ctl.start) begin
+    end else if (start_q) begin
       line_pairs  <= start_pairs;
       line_cells  <= CELL_W'({start_pairs, 1'b0});
       group_count <= GROUP_W'(1) << (pass.ctl.prm.log2_np - 4'd2);
     end
   end
 
-  assign clear = !rst_n || pass.ctl.stop || pass.ctl.start;
+  assign clear = !rst_n || flush || finished;
 
   // Input writes
   assign in.ready = active && (fill < FILL_W'(LIMIT));
@@ -217,10 +236,12 @@ module lip_rcmc
     if (clear) begin
       out_bin <= '0;
       out_pair <= '0;
-      pairs_left <= start_pairs;
+      pairs_left <= '0;
       out_group <= '0;
       read_pair <= '0;
       issue_done <= 1'b0;
+    end else if (start_q) begin
+      pairs_left <= start_pairs;
     end else if (issue) begin
       out_bin <= out_bin + 2'd1;
       if (out_bin == 2'd3) begin
@@ -276,13 +297,18 @@ module lip_rcmc
   always_ff @(posedge clk) begin
     if (clear) begin
       reported <= '0;
+    end else if (advance && shifted_valid) begin
+      reported[shifted.bin] <= (over != '0) || (!shifted.first && reported[shifted.bin]);
+    end
+  end
+
+  // The event drops at once on a stop, a cycle before the pipeline clears
+  always_ff @(posedge clk) begin
+    if (clear || pass.ctl.stop) begin
       evt.shift_sat <= 1'b0;
     end else begin
-      evt.shift_sat <= 1'b0;
-      if (advance && shifted_valid) begin
-        evt.shift_sat <= (over != '0) && (shifted.first || !reported[shifted.bin]);
-        reported[shifted.bin] <= (over != '0) || (!shifted.first && reported[shifted.bin]);
-      end
+      evt.shift_sat <= advance && shifted_valid && (over != '0) &&
+          (shifted.first || !reported[shifted.bin]);
     end
   end
 
@@ -460,15 +486,17 @@ module lip_rcmc
       .in_valid (fifo_push),
       .in_ready (fifo_in_ready),
       .in_data  (fifo_in),
-      .out_valid(out.valid),
-      .out_ready(out.ready),
+      .out_valid(fifo_out_valid),
+      .out_ready(out.ready && !flush),
       .out_data (fifo_out),
       .count    (fifo_count)
   );
 
-  assign out.data = fifo_out.data;
-  assign out.last = fifo_out.ctl.last;
-  assign out.eop  = fifo_out.ctl.eop;
-  assign out.tag  = fifo_out.ctl.tag;
+  // The FIFO still holds beats in the cycle after a stop
+  assign out.valid = fifo_out_valid && !flush;
+  assign out.data  = fifo_out.data;
+  assign out.last  = fifo_out.ctl.last;
+  assign out.eop   = fifo_out.ctl.eop;
+  assign out.tag   = fifo_out.ctl.tag;
 
 endmodule

@@ -137,6 +137,16 @@ module lip_rcmc_chk
       data_lines - shift_lines < TAG_SLOTS || shift_lines - data_lines < TAG_SLOTS)
   else $error("%m: shift and data lines %0d apart", data_lines - shift_lines);
 
+  // The pipeline clears one cycle after a stop or the last output beat, so
+  // no pass may start in that cycle
+  logic end_q;
+
+  always_ff @(posedge clk) end_q <= out_fire && out_eop;
+
+  a_start_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !stop_q && !end_q)
+  else $error("%m: pass started while the pipeline clears");
+
   // Pipeline invariants
   a_fill :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= FILL_W'(LIMIT))
