@@ -181,7 +181,9 @@ pass C has the same order.
 
 ``lip_phgen`` delivers pass C phasors on ``lip_phasor_if`` in the same order
 as the data, with the window table index of each beat's bin, and ``lip_spmul``
-joins the two streams beat by beat. It also sends ``lip_rcmc`` one shift word
+joins the two streams beat by beat. The phasors of the next group are loaded
+with the last beat of the current one, so a pass C runs one beat per cycle
+across group boundaries as long as the geometry engines are a group ahead. It also sends ``lip_rcmc`` one shift word
 per line on ``lip_shift_if``, with the line's tag, in line order, as the
 RCMC unit note describes.
 

@@ -286,20 +286,30 @@ module lip_phgen
 
     // Group streaming
     logic [GROUP_W-1:0] group;
+    logic [GROUP_W-1:0] group_next;
     logic [GROUP_W-1:0] pair;
-    logic [GROUP_W-1:0] pairs;
+    logic [GROUP_W-1:0] last_pair;
     logic [1:0] bin_sel;
     logic loaded;
     logic load_group;
+    logic load_bank;
     logic group_end;
     logic [63:0] bin_phase[BINS];
     logic [63:0] bin_slope[BINS];
     index_t bin_win_idx[BINS];
 
-    assign pairs = GROUP_W'((line_len - chirp_len) >> 1);
-    assign load_group = run_c && !loaded && group != groups && bank_full[group[0]];
+    // The line length is fixed during a pass, so the last pair is registered
+    // to keep the subtractions off the load enable
+    always_ff @(posedge clk) last_pair <= GROUP_W'((line_len - chirp_len) >> 1) - 1'b1;
+
+    // The next group loads with the last beat of the current one, so groups
+    // follow back to back whenever the engines are ahead
+    assign group_next = group + 1'b1;
+    assign group_end = bin_sel == 2'd3 && pair == last_pair;
     assign fire_c = run_c && loaded && can_enter;
-    assign group_end = bin_sel == 2'd3 && pair == pairs - 1'b1;
+    assign load_bank = loaded ? group_next[0] : group[0];
+    assign load_group = run_c && bank_full[load_bank] &&
+        (loaded ? fire_c && group_end && group_next != groups : group != groups);
 
     always_ff @(posedge clk) begin
       if (!unit_rst_n || state == ST_SETUP) begin
@@ -317,17 +327,17 @@ module lip_phgen
           geo_group <= geo_group + 1'b1;
           bank_full[geo_group[0]] <= 1'b1;
         end
-        if (load_group) begin
-          loaded <= 1'b1;
-          bank_full[group[0]] <= 1'b0;
-        end
         if (fire_c) begin
           bin_sel <= bin_sel + 1'b1;
           if (bin_sel == 2'd3) pair <= group_end ? '0 : pair + 1'b1;
           if (group_end) begin
             loaded <= 1'b0;
-            group  <= group + 1'b1;
+            group  <= group_next;
           end
+        end
+        if (load_group) begin
+          loaded <= 1'b1;
+          bank_full[load_bank] <= 1'b0;
         end
       end
     end
@@ -347,9 +357,9 @@ module lip_phgen
     always_ff @(posedge clk) begin
       if (load_group) begin
         for (int bin = 0; bin < BINS; bin++) begin
-          bin_phase[bin]   <= bank_phase_start[group[0]][bin];
-          bin_slope[bin]   <= bank_phase_slope[group[0]][bin];
-          bin_win_idx[bin] <= bank_win_idx[group[0]][bin];
+          bin_phase[bin]   <= bank_phase_start[load_bank][bin];
+          bin_slope[bin]   <= bank_phase_slope[load_bank][bin];
+          bin_win_idx[bin] <= bank_win_idx[load_bank][bin];
         end
       end else if (fire_c) begin
         for (int bin = 0; bin < BINS - 1; bin++) begin
