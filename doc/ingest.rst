@@ -24,6 +24,11 @@ In the RD build a channel is a chain of three blocks:
    * - ``lip_ingest_wr``
      - beat buffer, AW and W, write responses, status words, last finished count
 
+``lip_ingest_slot`` and its CS counterpart ``lip_ingest_gather`` each pass
+their header, pulse, drop, short and long events to a ``lip_ingest_count``,
+which holds the channel's counters and raises the gap, resync and overflow
+events.
+
 Framing and headers
 -------------------
 

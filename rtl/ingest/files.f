@@ -1,6 +1,7 @@
 rtl/ingest/lip_ingest_pkg.sv
 rtl/ingest/lip_ingest_hdr.sv
 rtl/ingest/lip_ingest_stat.sv
+rtl/ingest/lip_ingest_count.sv
 rtl/ingest/lip_ingest_slot.sv
 rtl/ingest/lip_ingest_wr.sv
 rtl/ingest/lip_ingest_gather.sv

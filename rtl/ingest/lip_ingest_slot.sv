@@ -397,50 +397,30 @@ module lip_ingest_slot
   end
 
   // Counters
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pulses <= '0;
-      gap_events <= '0;
-      gap_pulses <= '0;
-      first_missing <= '0;
-      duplicates <= '0;
-      resyncs <= '0;
-      short_pulses <= '0;
-      long_pulses <= '0;
-      overflows <= '0;
-      evt_gap <= 1'b0;
-      evt_resync <= 1'b0;
-      evt_overflow <= 1'b0;
-    end else begin
-      evt_gap <= 1'b0;
-      evt_resync <= 1'b0;
-      evt_overflow <= 1'b0;
-      if (state == SLOT_IDLE && take_item && item.kind == ITEM_HEADER) begin
-        case (item.header_class)
-          CLASS_DUPLICATE: duplicates <= duplicates + 32'd1;
-          CLASS_GAP: begin
-            gap_events <= gap_events + 32'd1;
-            gap_pulses <= gap_pulses + item.gap;
-            first_missing <= item.expect_count;
-            evt_gap <= 1'b1;
-          end
-          CLASS_RESYNC: begin
-            resyncs <= resyncs + 32'd1;
-            evt_resync <= 1'b1;
-          end
-          default: ;
-        endcase
-      end
-      if (start_pulse && start_room) pulses <= pulses + 64'd1;
-      if (push_record && push_data.dropped) begin
-        overflows <= overflows + 32'd1;
-        evt_overflow <= 1'b1;
-      end
-      if (start_pulse && start_room && start_last) short_pulses <= short_pulses + 32'd1;
-      if (sample_end && !push_record) short_pulses <= short_pulses + 32'd1;
-      if (sample_excess && !slot_flags[SLOT_FLAG_TRUNCATED]) long_pulses <= long_pulses + 32'd1;
-    end
-  end
+  lip_ingest_count u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .header(state == SLOT_IDLE && take_item && item.kind == ITEM_HEADER),
+      .header_class(item.header_class),
+      .header_gap(item.gap),
+      .header_expect(item.expect_count),
+      .pulse(start_pulse && start_room),
+      .overflow(push_record && push_data.dropped),
+      .short_pulse(start_pulse && start_room && start_last || sample_end && !push_record),
+      .long_pulse(sample_excess && !slot_flags[SLOT_FLAG_TRUNCATED]),
+      .pulses(pulses),
+      .gap_events(gap_events),
+      .gap_pulses(gap_pulses),
+      .first_missing(first_missing),
+      .duplicates(duplicates),
+      .resyncs(resyncs),
+      .short_pulses(short_pulses),
+      .long_pulses(long_pulses),
+      .overflows(overflows),
+      .evt_gap(evt_gap),
+      .evt_resync(evt_resync),
+      .evt_overflow(evt_overflow)
+  );
 
   lip_ingest_stat u_stat (
       .clk(clk),
