@@ -1,4 +1,5 @@
 rtl/phgen/lip_phgen_cs_pkg.sv
+rtl/phgen/lip_phgen_compress.sv
 rtl/phgen/lip_phgen_mul.sv
 rtl/phgen/lip_phgen_delay.sv
 rtl/phgen/lip_phgen_round.sv

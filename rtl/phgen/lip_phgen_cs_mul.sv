@@ -19,20 +19,6 @@ module lip_phgen_cs_mul #(
   localparam int CHUNK_W = (W + 2) / 3;
   localparam int TOP_W = W - 2 * CHUNK_W;
 
-  function automatic int rows_after(int levels);
-    int rows = ROWS;
-    for (int level = 0; level < levels; level++) rows = rows / 3 * 2 + rows % 3;
-    return rows;
-  endfunction
-
-  function automatic int level_count();
-    int levels = 0;
-    while (rows_after(levels) > 2) levels++;
-    return levels;
-  endfunction
-
-  localparam int LEVELS = level_count();
-
   // Tile products, two rows per slice of b so that the tiles of a row never
   // overlap. Tiles that start at or above bit W are not needed modulo 2^W.
   logic [SLICES*SLICE_W-1:0] a_wide;
@@ -57,44 +43,24 @@ module lip_phgen_cs_mul #(
     for (int row = 0; row < ROWS; row++) rows_q[row] <= tile_rows[row][W-1:0];
   end
 
-  // 3:2 tree
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int IN_ROWS = rows_after(level);
-    localparam int GROUPS = IN_ROWS / 3;
-    localparam int OUT_ROWS = rows_after(level + 1);
-
-    logic [W-1:0] in_rows [ IN_ROWS];
-    logic [W-1:0] out_rows[OUT_ROWS];
-
-    if (level == 0) begin : g_first
-      assign in_rows = rows_q;
-    end else begin : g_next
-      assign in_rows = g_level[level-1].out_rows;
-    end
-
-    for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      logic [W-1:0] x;
-      logic [W-1:0] y;
-      logic [W-1:0] z;
-
-      assign x = in_rows[3*group];
-      assign y = in_rows[3*group+1];
-      assign z = in_rows[3*group+2];
-      assign out_rows[2*group] = x ^ y ^ z;
-      assign out_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
-    end
-
-    for (genvar row = 2 * GROUPS; row < OUT_ROWS; row++) begin : g_pass
-      assign out_rows[row] = in_rows[row+GROUPS];
-    end
-  end
-
+  // Carry-save tree
+  logic [W-1:0] sum;
+  logic [W-1:0] carry;
   logic [W-1:0] sum_q;
   logic [W-1:0] carry_q;
 
+  lip_phgen_compress #(
+      .ROWS(ROWS),
+      .W   (W)
+  ) u_compress (
+      .rows (rows_q),
+      .sum  (sum),
+      .carry(carry)
+  );
+
   always_ff @(posedge clk) begin
-    sum_q   <= g_level[LEVELS-1].out_rows[0];
-    carry_q <= g_level[LEVELS-1].out_rows[1];
+    sum_q   <= sum;
+    carry_q <= carry;
   end
 
   // Carry-propagate add, one third per stage

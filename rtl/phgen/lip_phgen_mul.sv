@@ -22,20 +22,6 @@ module lip_phgen_mul #(
   localparam int HIGH_W = PROD_W - LOW_W;
   localparam int WIDE_W = (A_SLICES + B_SLICES) * SLICE_W;
 
-  function automatic int rows_after(int levels);
-    int rows = ROWS;
-    for (int level = 0; level < levels; level++) rows = rows / 3 * 2 + rows % 3;
-    return rows;
-  endfunction
-
-  function automatic int level_count();
-    int levels = 0;
-    while (rows_after(levels) > 2) levels++;
-    return levels;
-  endfunction
-
-  localparam int LEVELS = level_count();
-
   // 16x16 tiles, laid out as rows
   logic [A_SLICES*SLICE_W-1:0] a_wide;
   logic [B_SLICES*SLICE_W-1:0] b_wide;
@@ -61,51 +47,24 @@ module lip_phgen_mul #(
     assign partial[row] = tile_rows[row][PROD_W-1:0];
   end
 
-  // 3:2 tree
+  // Carry-save tree
+  logic [PROD_W-1:0] sum;
+  logic [PROD_W-1:0] carry;
   logic [PROD_W-1:0] sum_q;
   logic [PROD_W-1:0] carry_q;
 
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int IN_ROWS = rows_after(level);
-    localparam int GROUPS = IN_ROWS / 3;
-    localparam int OUT_ROWS = rows_after(level + 1);
+  lip_phgen_compress #(
+      .ROWS(ROWS),
+      .W   (PROD_W)
+  ) u_compress (
+      .rows (partial),
+      .sum  (sum),
+      .carry(carry)
+  );
 
-    logic [PROD_W-1:0] in_rows [ IN_ROWS];
-    logic [PROD_W-1:0] out_rows[OUT_ROWS];
-
-    if (level == 0) begin : g_first
-      assign in_rows = partial;
-    end else begin : g_next
-      assign in_rows = g_level[level-1].out_rows;
-    end
-
-    for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      logic [PROD_W-1:0] x;
-      logic [PROD_W-1:0] y;
-      logic [PROD_W-1:0] z;
-
-      assign x = in_rows[3*group];
-      assign y = in_rows[3*group+1];
-      assign z = in_rows[3*group+2];
-      assign out_rows[2*group] = x ^ y ^ z;
-      assign out_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
-    end
-
-    for (genvar row = 2 * GROUPS; row < OUT_ROWS; row++) begin : g_pass
-      assign out_rows[row] = in_rows[row+GROUPS];
-    end
-  end
-
-  if (LEVELS == 0) begin : g_no_tree
-    always_ff @(posedge clk) begin
-      sum_q   <= partial[0];
-      carry_q <= (ROWS > 1) ? partial[ROWS-1] : '0;
-    end
-  end else begin : g_tree
-    always_ff @(posedge clk) begin
-      sum_q   <= g_level[LEVELS-1].out_rows[0];
-      carry_q <= g_level[LEVELS-1].out_rows[1];
-    end
+  always_ff @(posedge clk) begin
+    sum_q   <= sum;
+    carry_q <= carry;
   end
 
   // Low half
