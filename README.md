@@ -289,21 +289,12 @@ three rows at a time on the shared machine).
   checked by assertions, not proved.
 - Size: `lip_rcmc` keeps its window buffers in flip-flops (about 52,000),
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, and the CS
-  build's three geometry engines are about 119,000 cells each. In the CS build
-  `lip_phgen` still contains its pass R and C logic and `lip_spmul` its pass A
-  and C pipeline, which that build never runs. `lip_out` grew to about
-  110,000 cells with the power path.
-- `lip_rcmc` clears its pipeline from the raw `start` and `stop` of the pass
-  control, about 130 flops, instead of registered copies as the other units
-  do. `lip_phgen` loses one cycle per pass C group when it loads the next
-  group's phasors (16,384 beats in 16,399 cycles), which pass C hides because
-  `lip_ct` gives 1.981 samples per cycle there.
+  build's three geometry engines are about 119,000 cells each. `lip_out` grew
+  to about 110,000 cells with the power path.
 - Planted bugs: the table has 39 rows. M35 left it because it does not build.
   The CS modes that were added inside existing `lip_ct`, `lip_route` and
   `lip_seq` files got no rows of their own, because the table's draws take
   whole files and those files already have rows.
-- Logic written twice that could become one piece: the ingest counters in
-  `lip_ingest_gather` and `lip_ingest_slot`, the compressor tree in
-  `lip_phgen_cs_mul` and `lip_phgen_mul`, the memory helpers in
+- Logic written twice that could become one piece: the memory helpers in
   `dv/model/lip_cs.c` and `dv/model/lip_model.c`, and the two corner-turn
   formal harnesses.
