@@ -132,7 +132,8 @@ through the two FFTs. ``spmul_in``/``spmul_out`` carry the Φ1 multiply,
 ``spmul_in2``/``spmul_out2`` the Φ2 multiply with the range window and
 ``spmul_in3``/``spmul_out3`` the Φ3 multiply with the azimuth window, all
 one lane at one sample per cycle. The RD build leaves the second and third
-pairs idle. In pass T ``lip_spmul`` writes entry i of the store from line 0
+pairs idle. The CS build in turn has no pass R, A, W or C logic in
+``lip_spmul`` and ``lip_phgen`` and ties their RD ports idle. In pass T ``lip_spmul`` writes entry i of the store from line 0
 (low word) and line 1 (high word).
 
 Raw tap. ``lip_ct`` copies the raw int16 samples that the datapath takes in
@@ -180,7 +181,9 @@ pass C has the same order.
 
 ``lip_phgen`` delivers pass C phasors on ``lip_phasor_if`` in the same order
 as the data, with the window table index of each beat's bin, and ``lip_spmul``
-joins the two streams beat by beat. It also sends ``lip_rcmc`` one shift word
+joins the two streams beat by beat. The phasors of the next group are loaded
+with the last beat of the current one, so a pass C runs one beat per cycle
+across group boundaries as long as the geometry engines are a group ahead. It also sends ``lip_rcmc`` one shift word
 per line on ``lip_shift_if``, with the line's tag, in line order, as the
 RCMC unit note describes.
 
