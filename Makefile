@@ -26,6 +26,7 @@ all: lint test elab
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/model/unit.mk
 -include dv/top/top.mk
+-include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include tools/mutants.mk
 

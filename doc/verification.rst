@@ -1,0 +1,207 @@
+Verification plan
+=================
+
+We verify the block with unit testbenches for the units that are hardest to
+reach from the ports and with one top-level testbench that runs in both
+builds. Every testbench is self-checking SystemVerilog. Expected values come
+from the C reference model over DPI (its bit-true binary32 path and its
+float64 path), from the C ingest model, or from a small reference written in
+the testbench from the specification, never from the RTL. The checkers in
+``rtl/*/*_chk.sv`` are bound into the units in every simulation, so their
+concurrent assertions run in every test. All runs use fixed seeds, random
+initial state (``+verilator+rand+reset+2``), backpressure on every port and
+random memory latency.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Device under test
+     - Expected values from
+   * - ``test-common``
+     - binary32 operators, FIFOs, skid buffers, RAM wrappers (behavioural and
+       macro tiling)
+     - C model of the operators, plain arrays
+   * - ``test-axi``
+     - ``lip_axi`` against a slave model with latency, backpressure and error
+       responses
+     - payload and ordering rules of the testbench
+   * - ``test-csr``
+     - ``lip_csr`` from its APB port
+     - register table typed in from the interface specification
+   * - ``test-seq``
+     - ``lip_seq`` with stand-ins for the units and ingest
+     - queue and release-point rules of the testbench
+   * - ``test-ingest``
+     - ``lip_ingest``, both channels, against AXI write slaves
+     - SystemVerilog ingest model
+   * - ``test-ct``
+     - ``lip_ct`` with a datapath stand-in, every pass type
+     - memory images computed in the testbench
+   * - ``test-fft``
+     - ``lip_fft``, 256 to 16,384 points
+     - C model, bit-exact, and its float64 path for SQNR
+   * - ``test-phgen``
+     - ``lip_phgen``, sincos, geometry engine, passes R and C (RD) and S2 (CS)
+     - C reference of the phase path
+   * - ``test-spmul``
+     - ``lip_spmul``, both builds
+     - C model of the multiplies
+   * - ``test-rcmc``
+     - ``lip_rcmc``
+     - C model of the interpolation
+   * - ``test-dce``
+     - ``lip_dce``, pass A and pass S1
+     - lag-one sums computed in C
+   * - ``test-out``
+     - ``lip_out``, every format and look count
+     - C reference of the output formats
+   * - ``test-route``
+     - ``lip_route``, every pass type
+     - lane and order rules of the testbench
+   * - ``test-top-*``
+     - ``lip_top`` with memory, digitizer and firmware models
+     - C model at every pass boundary (step flag), float64 path for SQNR and
+       image measures
+
+Features and tests
+------------------
+
+The table maps the features of the requirements and of the interface
+specification to the tests that exercise them. Unit tests are named by their
+make target and top-level tests by ``test-top-<name>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - Range-Doppler chain, passes R, A, W, B, C, D, bit-exact at each boundary
+     - ``chain``, ``preload``, ``point2k``, ``random2k``, ``test-ct``,
+       ``test-route``
+   * - Chirp-scaling chain, passes T, S1, S2, S3
+     - ``cs_chain``, ``cs_preload``, ``cs_point2k``, ``cs_random2k``,
+       ``test-phgen``, ``test-spmul``
+   * - SQNR, peak position, PSLR, ISLR and cycles per pixel
+     - ``point2k``, ``rate``, ``random2k``, ``cs_point2k``, ``cs_random2k``,
+       ``test-fft``
+   * - FFT sizes 256 to 16,384, both directions, back-to-back lines
+     - ``test-fft``, ``sizes``, ``large`` (outside ``make test``)
+   * - Reference chirp, replica and windows
+     - ``test-phgen``, ``chain``, ``cs_chain``
+   * - RCMC shifts, taps off the line ends, saturation
+     - ``test-rcmc``, ``edge``, ``saturate``
+   * - Doppler centroid with an ambiguity number, UPDATE after the hold
+     - ``test-phgen``, ``centroid-high``, ``centroid-low``, ``cs_update``
+   * - Doppler centroid correlation
+     - ``test-dce``, ``chain``, ``cs_chain``
+   * - Ingest framing, gaps, duplicates, resynchronization, short and long
+       pulses, overflow, statistics, counts across the 32-bit wrap
+     - ``test-ingest``, ``ingest``, ``stats``, ``cs_ingest``
+   * - Job queue, validation, release point, holds and STEP
+     - ``test-seq``, ``queue``, ``regs``
+   * - ABORT and error containment
+     - ``test-seq``, ``abort_reads``, ``read_error``, ``cs_abort``,
+       ``test-axi``, ``test-out``
+   * - Output formats, trims, strides, 1 to 8 looks per axis
+     - ``test-out``, ``power3x5``, ``power8x8``
+   * - Registers, interrupts, QUIESCE
+     - ``test-csr``, ``regs``, ``reset``
+   * - Reset under traffic and an access in the first cycle after it
+     - ``reset``, and the reset cases of ``test-common``, ``test-csr``,
+       ``test-seq``, ``test-ingest``, ``test-ct``, ``test-fft``,
+       ``test-rcmc``, ``test-dce`` and ``test-out``
+   * - Mode absent in the build
+     - ``cs_mode``, ``test-seq``
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in bound modules under
+``dv/coverage/``. They are compiled only into builds made with
+``COVERAGE=1``, so the RTL and the normal test builds are unchanged. A point
+counts when any simulation of the suite hits it, in either build. Points of a
+unit with two instances (two ingest channels, two FFTs) count over both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Cover points
+     - Hit by
+   * - Pulse-count gaps and stalls mid-pulse
+     - ``ingest_header_gap``, ``ingest_gap_filled``,
+       ``ingest_stall_in_pulse``, ``ingest_backpressure_in_pulse``
+     -
+   * - Duplicates, resynchronization, short and long pulses, overflow
+     - ``ingest_header_duplicate``, ``ingest_header_resync``,
+       ``ingest_short_pulse``, ``ingest_long_pulse``, ``ingest_overflow_drop``
+     -
+   * - Interpolation window off either line end, saturated shift
+     - ``rcmc_window_off_start``, ``rcmc_window_off_end``,
+       ``rcmc_shift_saturated``
+     -
+   * - Centroid near +PRF/2 or -PRF/2 with an ambiguity number
+     - ``phgen_centroid_high_ambiguous``, ``phgen_centroid_low_ambiguous``
+     -
+   * - A 16,384-point line after a 1,024-point one
+     - ``fft_16k_after_1k``
+     -
+   * - ABORT with 128 reads in flight while the other channel continues
+     - ``top_abort_128_reads``, ``top_abort_other_job_done``,
+       ``ct_stop_128``, ``ct_reads_128``, ``seq_abort_other_queued``
+     -
+   * - AXI error response contained in its job
+     - ``axi_read_error``, ``axi_write_error``, ``axi_ingest_write_error``,
+       ``seq_error_in_pass``, ``seq_error_next_job``
+     -
+   * - Queue full
+     - ``seq_queue_full``, ``seq_submit_queue_full``
+     -
+   * - Reset in mid-traffic
+     - ``ingest_reset_in_pulse``, ``ingest_discard_to_last``,
+       ``ct_reset_with_reads``, ``seq_reset_in_pass``, ``fft_reset_busy``
+     -
+   * - Shadow switch at a pass boundary
+     - ``seq_update_in_pass``, ``seq_update_in_hold``,
+       ``seq_update_at_start``, ``seq_hold_after_raw``
+     -
+   * - Every power look count
+     - ``out_range_looks_1`` to ``out_range_looks_8``,
+       ``out_azimuth_looks_1`` to ``out_azimuth_looks_8``, ``out_power_fp32``,
+       ``out_power_u16``
+     -
+   * - ABORT and stop of a running pass
+     - ``seq_abort_in_pass``, ``seq_abort_removes_queued``,
+       ``fft_flush_busy``
+     -
+
+Code coverage
+-------------
+
+Line and branch coverage is taken from Verilator (``--coverage-line`` and
+``--coverage-user``) over the whole suite in both builds. It is measured in
+two steps:
+
+.. code-block:: sh
+
+   make COVERAGE=1 test
+   make coverage
+
+The first step builds every simulation with coverage and leaves one data file
+per simulation in ``build/coverage``. ``make coverage`` merges them with
+``verilator_coverage``, keeps the sources under ``rtl/``, applies
+``dv/coverage/exclusions.tsv`` and prints line and branch coverage per unit
+and in total. It fails if either total is under 90 %, if any cover point was
+never hit, if an exclusion matches nothing, or if there is no data. The
+uncovered lines and branches are listed in ``build/coverage/holes.txt``. Data
+files are never removed by the report, so a stale build directory must be
+cleaned first.
+
+Exclusions are kept for code that no stimulus can reach by design, each with
+its reason. The bound checkers and the simulation models of the PDK macros
+are excluded as whole files. The logic of the other build is not excluded,
+because the suite runs both builds.

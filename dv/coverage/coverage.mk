@@ -1,0 +1,29 @@
+# Coverage report over every data file that COVERAGE=1 simulations left in COV_DIR
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_MINIMUM ?= 90
+COV_POINTS := $(sort $(wildcard dv/coverage/*_cov.sv))
+COV_MERGED := $(COV_DIR)/merged.dat
+COV_INFO := $(COV_DIR)/merged.info
+
+# The cover modules bind themselves into the units, so every instrumented
+# build takes them. A bind whose target is not in a build is ignored.
+ifeq ($(COVERAGE),1)
+VFLAGS_SIM += $(COV_POINTS)
+endif
+
+# Binaries built by file rules are remade when the instrumentation changes
+COV_STAMP := $(BUILD_DIR)/coverage-$(COVERAGE).stamp
+$(COV_STAMP): $(COV_POINTS)
+	@mkdir -p $(BUILD_DIR)
+	rm -f $(BUILD_DIR)/coverage-*.stamp
+	touch $@
+$(TB_BIN) $(TB_CS_BIN) $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs $(FFT_BUILD)/Vtb_fft $(RCMC_BUILD)/Vtb_rcmc: $(COV_STAMP)
+
+.PHONY: coverage
+coverage: $(if $(filter 1,$(COVERAGE)),test)
+	@ls $(COV_DIR)/sim-*.dat > /dev/null 2>&1 || { echo "coverage: no data in $(COV_DIR)"; exit 1; }
+	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DIR)/sim-*.dat
+	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_MERGED)
+	python3 dv/coverage/cov_report.py --info $(COV_INFO) --data $(COV_MERGED) \
+		--exclusions dv/coverage/exclusions.tsv --holes $(COV_DIR)/holes.txt \
+		--minimum $(COV_MINIMUM) $(COV_POINTS)
