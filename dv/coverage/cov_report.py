@@ -95,11 +95,28 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 else "top"
 
 
+def by_source(data_path, out_path):
+    # Points of every instance and parameter set of a module share one source
+    # position, so the hierarchy and the page suffix are dropped and
+    # verilator_coverage sums them on reading.
+    with open(data_path, errors="surrogateescape") as f, \
+            open(out_path, "w", errors="surrogateescape") as out:
+        for text in f:
+            if text.startswith("C '"):
+                text = re.sub("\x01page\x02([^\x01]*?)__[^\x01]*", lambda m: "\x01page\x02" + m.group(1), text)
+                text = re.sub("\x01h\x02[^']*", "", text)
+            out.write(text)
+
+
 def percent(hit, found):
     return 100.0 * hit / found if found else 100.0
 
 
 def main():
+    if len(sys.argv) == 4 and sys.argv[1] == "by-source":
+        by_source(sys.argv[2], sys.argv[3])
+        return 0
+
     parser = argparse.ArgumentParser()
     parser.add_argument("--info", required=True)
     parser.add_argument("--data", required=True)

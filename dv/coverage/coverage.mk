@@ -3,7 +3,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_MINIMUM ?= 90
 COV_POINTS := $(sort $(wildcard dv/coverage/*_cov.sv))
 COV_MERGED := $(COV_DIR)/merged.dat
-COV_INFO := $(COV_DIR)/merged.info
+COV_SOURCE := $(COV_DIR)/by_source.dat
+COV_INFO := $(COV_DIR)/by_source.info
 
 # The cover modules bind themselves into the units, so every instrumented
 # build takes them. A bind whose target is not in a build is ignored.
@@ -23,7 +24,8 @@ $(TB_BIN) $(TB_CS_BIN) $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs $(FFT_BUILD)
 coverage: $(if $(filter 1,$(COVERAGE)),test)
 	@ls $(COV_DIR)/sim-*.dat > /dev/null 2>&1 || { echo "coverage: no data in $(COV_DIR)"; exit 1; }
 	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DIR)/sim-*.dat
-	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_MERGED)
+	python3 dv/coverage/cov_report.py by-source $(COV_MERGED) $(COV_SOURCE)
+	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_SOURCE)
 	python3 dv/coverage/cov_report.py --info $(COV_INFO) --data $(COV_MERGED) \
 		--exclusions dv/coverage/exclusions.tsv --holes $(COV_DIR)/holes.txt \
 		--minimum $(COV_MINIMUM) $(COV_POINTS)
