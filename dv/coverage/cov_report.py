@@ -78,6 +78,7 @@ def read_points(data_path, sources):
                     sys.exit(f"cover point {name} is declared twice")
                 declared[name] = source
     counts = dict.fromkeys(declared, 0)
+    benches = {name: set() for name in declared}
     with open(data_path, errors="replace") as f:
         for text in f:
             match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
@@ -87,7 +88,9 @@ def read_points(data_path, sources):
             name = fields.get("o")
             if fields.get("t") == "user" and name in counts:
                 counts[name] += int(match.group(2))
-    return counts, declared
+                if int(match.group(2)):
+                    benches[name].add(fields.get("h", "").split(".")[0])
+    return counts, declared, benches
 
 
 def unit_of(path):
@@ -172,8 +175,10 @@ def main():
         if not row["used"]:
             failures.append(f"{row['where']}: exclusion matches no coverage point")
 
-    counts, declared = read_points(args.data, args.points)
+    counts, declared, benches = read_points(args.data, args.points)
     missed = [name for name, count in counts.items() if not count]
+    for name, count in counts.items():
+        print(f"{name:<32} {count:>9}  {' '.join(sorted(benches[name]))}")
     print(f"cover points: {len(counts) - len(missed)} of {len(counts)} hit")
     for name in missed:
         failures.append(f"cover point {name} in {declared[name]} never hit")

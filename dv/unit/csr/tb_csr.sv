@@ -452,7 +452,9 @@ module tb_csr;
         16'hFFFC,
         16'h001,
         16'h102,
-        16'h117
+        16'h117,
+        16'h042,
+        16'h07D
     };
     logic [31:0] data;
     logic err;
