@@ -14,7 +14,7 @@ endif
 
 # Binaries built by file rules are remade when the instrumentation changes
 COV_STAMP := $(BUILD_DIR)/coverage-$(COVERAGE).stamp
-$(COV_STAMP): $(COV_POINTS)
+$(COV_STAMP): $(if $(filter 1,$(COVERAGE)),$(COV_POINTS))
 	@mkdir -p $(BUILD_DIR)
 	rm -f $(BUILD_DIR)/coverage-*.stamp
 	touch $@

@@ -944,6 +944,15 @@ module tb_seq #(
     abort(0);
     stretch = 0;
     finish_head(0, '0, '0, "runs");
+
+    // ABORT while the raw pass waits for the rest of its segment
+    done_count[0] = 330_100;
+    pulse_submit(base_job(0, 330_000, 16'hE8), RSN_OK, "waits for its segment");
+    wait_cycles(400);
+    check("raw pass waits for ingest", job.active_pass, P_RAW);
+    abort(0);
+    check("stop while waiting", stops - stops0, 3);
+    done_count[0] = 32'd1_000_000;
     check_records("stops");
     check("queue empty", job.queue_count, 0);
   endtask
