@@ -123,8 +123,10 @@ Cover points
 The cover points are ``cover property`` statements in bound modules under
 ``dv/coverage/``. They are compiled only into builds made with
 ``COVERAGE=1``, so the RTL and the normal test builds are unchanged. A point
-counts when any simulation of the suite hits it, in either build. Points of a
-unit with two instances (two ingest channels, two FFTs) count over both.
+counts when any simulation of the suite hits it, in either build, and the
+points of a unit with two instances (two ingest channels, two FFTs) count
+over both. ``make coverage`` prints every point with its hit count and the
+testbenches that hit it.
 
 .. list-table::
    :header-rows: 1
@@ -135,49 +137,54 @@ unit with two instances (two ingest channels, two FFTs) count over both.
    * - Pulse-count gaps and stalls mid-pulse
      - ``ingest_header_gap``, ``ingest_gap_filled``,
        ``ingest_stall_in_pulse``, ``ingest_backpressure_in_pulse``
-     -
+     - ``test-ingest``
    * - Duplicates, resynchronization, short and long pulses, overflow
      - ``ingest_header_duplicate``, ``ingest_header_resync``,
        ``ingest_short_pulse``, ``ingest_long_pulse``, ``ingest_overflow_drop``
-     -
+     - ``test-ingest``
    * - Interpolation window off either line end, saturated shift
      - ``rcmc_window_off_start``, ``rcmc_window_off_end``,
        ``rcmc_shift_saturated``
-     -
-   * - Centroid near +PRF/2 or -PRF/2 with an ambiguity number
+     - ``test-rcmc``
+   * - Centroid within 0.05 PRF of +PRF/2 or -PRF/2 with a nonzero ambiguity
+       number
      - ``phgen_centroid_high_ambiguous``, ``phgen_centroid_low_ambiguous``
-     -
+     - ``test-phgen``
    * - A 16,384-point line after a 1,024-point one
      - ``fft_16k_after_1k``
-     -
-   * - ABORT with 128 reads in flight while the other channel continues
-     - ``top_abort_128_reads``, ``top_abort_other_job_done``,
-       ``ct_stop_128``, ``ct_reads_128``, ``seq_abort_other_queued``
-     -
+     - ``test-fft``
+   * - ABORT with 128 reads in flight while the other channel has a job
+       queued, and that job then ends normally
+     - ``top_abort_128_reads``, ``top_abort_other_job_done``
+     - ``test-top-abort_reads``, ``test-top-cs_abort``
+   * - Stop with 128 reads in flight, ABORT with the other channel queued
+     - ``ct_stop_128``, ``ct_reads_128``, ``seq_abort_other_queued``
+     - ``test-ct``, ``test-seq``
    * - AXI error response contained in its job
      - ``axi_read_error``, ``axi_write_error``, ``axi_ingest_write_error``,
        ``seq_error_in_pass``, ``seq_error_next_job``
-     -
+     - ``test-axi``, ``test-seq``
    * - Queue full
      - ``seq_queue_full``, ``seq_submit_queue_full``
-     -
+     - ``test-seq``
    * - Reset in mid-traffic
      - ``ingest_reset_in_pulse``, ``ingest_discard_to_last``,
        ``ct_reset_with_reads``, ``seq_reset_in_pass``, ``fft_reset_busy``
-     -
-   * - Shadow switch at a pass boundary
+     - ``test-ingest``, ``test-ct``, ``test-seq``, ``test-fft``
+   * - Shadow switch at a pass boundary (UPDATE of the active job during a
+       pass, in a hold, and in the cycle of a pass start)
      - ``seq_update_in_pass``, ``seq_update_in_hold``,
        ``seq_update_at_start``, ``seq_hold_after_raw``
-     -
-   * - Every power look count
+     - ``test-seq``
+   * - Every power look count on both axes, both power formats
      - ``out_range_looks_1`` to ``out_range_looks_8``,
        ``out_azimuth_looks_1`` to ``out_azimuth_looks_8``, ``out_power_fp32``,
        ``out_power_u16``
-     -
+     - ``test-out``
    * - ABORT and stop of a running pass
      - ``seq_abort_in_pass``, ``seq_abort_removes_queued``,
        ``fft_flush_busy``
-     -
+     - ``test-seq``, ``test-fft``
 
 Code coverage
 -------------
@@ -197,11 +204,28 @@ per simulation in ``build/coverage``. ``make coverage`` merges them with
 ``dv/coverage/exclusions.tsv`` and prints line and branch coverage per unit
 and in total. It fails if either total is under 90 %, if any cover point was
 never hit, if an exclusion matches nothing, or if there is no data. The
-uncovered lines and branches are listed in ``build/coverage/holes.txt``. Data
-files are never removed by the report, so a stale build directory must be
-cleaned first.
+uncovered lines and branches are listed in ``build/coverage/holes.txt``. The
+report never removes data files, so the build directory must be cleaned
+before a new measurement.
 
-Exclusions are kept for code that no stimulus can reach by design, each with
-its reason. The bound checkers and the simulation models of the PDK macros
-are excluded as whole files. The logic of the other build is not excluded,
-because the suite runs both builds.
+Verilator keeps separate counters for every instance and every parameter set
+of a module, for example the RD and CS versions of ``lip_ct_emit``. We count a
+source line or branch as covered when any of them ran it, so the report
+merges the counters by source position before it converts them to lcov form.
+A branch here is one of several coverage points on one source line, as
+``verilator_coverage --write-info`` reports them.
+
+Exclusions are kept for code that no stimulus can reach, each with its reason:
+
+* the bound checkers and the simulation models of the PDK macros, as whole
+  files;
+* ``default`` arms of state registers whose other arms name every state that
+  a transition can produce, and the default arm of the staging write decode;
+* constant functions that size the multiplier trees, which run at
+  elaboration only;
+* two functions whose line counters Verilator 5.052 leaves at zero although
+  they run, which happens to a function that returns from inside a ``case``
+  arm or an ``if``.
+
+The logic of the other build is not excluded, because the suite runs both
+builds.
