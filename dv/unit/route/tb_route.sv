@@ -411,6 +411,32 @@ module tb_route #(
     end
   endtask
 
+  // Pass A, lane 0 through FFT0, the multiplier and FFT1 inverse to the
+  // corner-turn write stream
+  task automatic run_range(int pct0, int pct1);
+    int beats;
+    mul_drive = 1;
+    start_pass(PASS_A, pct0, pct1, 4'd9, 4'd8);
+    repeat (60 * BEATS) begin
+      @(posedge clk);
+      if (pairs0.size() == BEATS) break;
+    end
+    repeat (10) @(posedge clk);
+
+    beats = 0;
+    for (int i = 0; i < BEATS && i < sent0.size() && i < pairs0.size(); i++) begin
+      if (took0[i] == sent0[i] && mul_took[0][i] == took0[i] &&
+          took1[i] == marked(mul_took[0][i], 0) && pairs0[i] == took1[i]) begin
+        beats++;
+      end
+    end
+    check(beats == BEATS, $sformatf("A: %0d of %0d beats went through the chain in order",
+                                    beats, BEATS));
+    check(fft0_cfg.log2_n == 4'd9 && !fft0_cfg.inverse && fft1_cfg.log2_n == 4'd9 &&
+          fft1_cfg.inverse, "A: FFT configuration");
+    check(out_beats == 0, "A: beats reached the output");
+  endtask
+
   // The RD build ignores a CS pass
   task automatic run_absent(pass_t pass_type);
     mul_drive = 1;
@@ -469,6 +495,8 @@ module tb_route #(
       run_chain(PASS_S2, 60, 60);
       run_chain(PASS_S2, 95, 40);
     end else begin
+      run_range(60, 60);
+      run_range(90, 40);
       run_absent(PASS_S1);
       run_absent(PASS_S2);
       run_absent(PASS_T);
