@@ -75,12 +75,34 @@ module tb_route #(
   int ready_pct0;
   int ready_pct1;
 
-  assign phgen_chirp.valid = 1'b0;
-  assign phgen_chirp.data = '0;
+  // Pass R stand-in for phgen: takes the table stream and returns each
+  // sample, marked, as the chirp
+  cplx_t table_took[$];
+  int chirp_back;
+
+  always_ff @(posedge clk) begin
+    phgen_table.ready <= rst_n && $urandom_range(99) < 70;
+    if (rst_n && phgen_table.valid && phgen_table.ready) table_took.push_back(phgen_table.data[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phgen_chirp.valid <= 1'b0;
+      chirp_back <= 0;
+    end else begin
+      if (phgen_chirp.valid && phgen_chirp.ready) phgen_chirp.valid <= 1'b0;
+      if ((!phgen_chirp.valid || phgen_chirp.ready) && table_took.size() > chirp_back &&
+          $urandom_range(99) < 70) begin
+        phgen_chirp.valid <= 1'b1;
+        phgen_chirp.data[0] <= marked(table_took[chirp_back], 3);
+        chirp_back <= chirp_back + 1;
+      end
+    end
+  end
+
   assign phgen_chirp.last = 1'b0;
   assign phgen_chirp.eop = 1'b0;
   assign phgen_chirp.tag = '0;
-  assign phgen_table.ready = 1'b0;
 
   // Pass C stand-ins. Each returns what it took, in order and with its own
   // gaps, with the data changed so that a skipped stage shows.
@@ -329,6 +351,7 @@ module tb_route #(
   // Reset the route, clear every record and start one pass
   task automatic start_pass(pass_t pass_type, int pct0, int pct1, log2n_t log2_nr, log2n_t log2_np);
     foreach (mul_took[i]) mul_took[i].delete();
+    table_took.delete();
     sent0.delete();
     sent1.delete();
     took0.delete();
@@ -409,6 +432,28 @@ module tb_route #(
             fft1_cfg.inverse, "S2: FFT configuration");
       check(out_beats == 0, "S2: beats reached the output");
     end
+  endtask
+
+  // Pass R, the table to phgen and the chirp through FFT0 into the multiplier
+  task automatic run_reference(int pct0);
+    int beats;
+    mul_drive = 1;
+    start_pass(PASS_R, pct0, 100, 4'd9, 4'd8);
+    repeat (60 * BEATS) begin
+      @(posedge clk);
+      if (mul_took[0].size() == BEATS) break;
+    end
+    repeat (10) @(posedge clk);
+
+    check(table_took == sent0, "R: phgen table input differs from lane 0");
+    beats = 0;
+    for (int i = 0; i < BEATS && i < table_took.size() && i < mul_took[0].size(); i++) begin
+      if (took0[i] == marked(table_took[i], 3) && mul_took[0][i] == took0[i]) beats++;
+    end
+    check(beats == BEATS, $sformatf("R: %0d of %0d beats went through the chain in order",
+                                    beats, BEATS));
+    check(fft0_cfg.log2_n == 4'd9 && !fft0_cfg.inverse, "R: FFT configuration");
+    check(took1.size() == 0 && pairs0.size() == 0, "R: beats past the multiplier");
   endtask
 
   // Pass A, lane 0 through FFT0, the multiplier and FFT1 inverse to the
@@ -495,6 +540,7 @@ module tb_route #(
       run_chain(PASS_S2, 60, 60);
       run_chain(PASS_S2, 95, 40);
     end else begin
+      run_reference(60);
       run_range(60, 60);
       run_range(90, 40);
       run_absent(PASS_S1);
