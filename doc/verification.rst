@@ -223,6 +223,8 @@ Exclusions are kept for code that no stimulus can reach, each with its reason:
   a transition can produce, and the default arm of the staging write decode;
 * constant functions that size the multiplier trees, which run at
   elaboration only;
+* the FFT branch for a pass whose first sample also ends its line, which
+  needs a line shorter than 256 points;
 * two functions whose line counters Verilator 5.052 leaves at zero although
   they run, which happens to a function that returns from inside a ``case``
   arm or an ``if``.

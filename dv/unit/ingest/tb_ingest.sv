@@ -424,6 +424,19 @@ module tb_ingest #(
     for (int k = 0; k < 4; k++) send(ch, c++, n_r);
     settle(ch, "enable");
 
+    // Disable while waiting for a header, beats while disabled, then enable
+    // with the last beat of a pulse first
+    set_enable(ch, 1'b0);
+    if (ch == 0) u_dig0.send_samples(n_r / 4, 1'b1);
+    else u_dig1.send_samples(n_r / 4, 1'b1);
+    set_enable(ch, 1'b1);
+    if (ch == 0) u_dig0.send_samples(1, 1'b1);
+    else u_dig1.send_samples(1, 1'b1);
+    c += 100;
+    set_release(ch, c);
+    for (int k = 0; k < 4; k++) send(ch, c++, n_r);
+    settle(ch, "disable between pulses");
+
     // Random mix in batches of about a ring, each settled and checked
     for (int batch = 0; batch < batches; batch++) begin
       set_release(ch, c);
