@@ -225,7 +225,7 @@ Exclusions are kept for code that no stimulus can reach, each with its reason:
   elaboration only;
 * the FFT branch for a pass whose first sample also ends its line, which
   needs a line shorter than 256 points;
-* two functions whose line counters Verilator 5.052 leaves at zero although
+* three functions whose counters Verilator 5.052 leaves at zero although
   they run, which happens to a function that returns from inside a ``case``
   arm or an ``if``.
 
