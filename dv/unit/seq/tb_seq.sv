@@ -953,6 +953,18 @@ module tb_seq #(
     abort(0);
     check("stop while waiting", stops - stops0, 3);
     done_count[0] = 32'd1_000_000;
+
+    // ABORT swept across the end of a middle pass
+    busy_max = 6;
+    for (int offset = 0; offset < 24; offset++) begin
+      pulse_submit(base_job(0, 340_000 + 600 * offset, 16'(16'h1A0 + offset)), RSN_OK,
+                   "abort sweep");
+      wait (pass.ctl.start && pass.ctl.pass == P_MID);
+      @(negedge clk);
+      wait_cycles(offset % 12);
+      abort(0);
+    end
+    busy_max = 25;
     check_records("stops");
     check("queue empty", job.queue_count, 0);
   endtask
