@@ -156,7 +156,8 @@ testbenches that hit it.
    * - ABORT with 128 reads in flight while the other channel has a job
        queued, and that job then ends normally
      - ``top_abort_128_reads``, ``top_abort_other_job_done``
-     - ``test-top-abort_reads``, ``test-top-cs_abort``
+     - written for ``test-top-abort_reads`` and ``test-top-cs_abort``, not
+       yet measured
    * - Stop with 128 reads in flight, ABORT with the other channel queued
      - ``ct_stop_128``, ``ct_reads_128``, ``seq_abort_other_queued``
      - ``test-ct``, ``test-seq``
@@ -231,3 +232,65 @@ Exclusions are kept for code that no stimulus can reach, each with its reason:
 
 The logic of the other build is not excluded, because the suite runs both
 builds.
+
+Results
+-------
+
+The figures below were printed by ``make coverage`` after every unit test ran
+with ``COVERAGE=1`` in both builds. The top-level tests have not yet run with
+coverage, so ``lip_top`` has no figures, the two top-level cover points are
+unmeasured, and ``make coverage`` on this data fails on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``axi``
+     - 84 of 84 (100.0 %)
+     - 58 of 58 (100.0 %)
+   * - ``common``
+     - 183 of 183 (100.0 %)
+     - 136 of 136 (100.0 %)
+   * - ``csr``
+     - 262 of 262 (100.0 %)
+     - 52 of 52 (100.0 %)
+   * - ``ct``
+     - 561 of 561 (100.0 %)
+     - 231 of 231 (100.0 %)
+   * - ``dce``
+     - 250 of 250 (100.0 %)
+     - 99 of 99 (100.0 %)
+   * - ``fft``
+     - 198 of 198 (100.0 %)
+     - 129 of 130 (99.2 %)
+   * - ``ingest``
+     - 774 of 774 (100.0 %)
+     - 350 of 351 (99.7 %)
+   * - ``out``
+     - 305 of 305 (100.0 %)
+     - 151 of 151 (100.0 %)
+   * - ``phgen``
+     - 742 of 745 (99.6 %)
+     - 232 of 233 (99.6 %)
+   * - ``rcmc``
+     - 223 of 223 (100.0 %)
+     - 91 of 91 (100.0 %)
+   * - ``route``
+     - 228 of 228 (100.0 %)
+     - 14 of 14 (100.0 %)
+   * - ``seq``
+     - 382 of 382 (100.0 %)
+     - 150 of 150 (100.0 %)
+   * - ``spmul``
+     - 126 of 126 (100.0 %)
+     - 70 of 70 (100.0 %)
+   * - Total
+     - 4,318 of 4,321 (99.9 %)
+     - 1,763 of 1,766 (99.8 %)
+
+The lines and branches still open are the divide step of the CS geometry
+engine whose quotient saturates to all ones (``lip_phgen_cs_geo``), a
+non-finite sample through the inverse FFT scale (``lip_fft_reorder``) and one
+branch of the RD slot writer (``lip_ingest_slot``).

@@ -364,11 +364,16 @@ module tb_ingest #(
     settle(ch, "short and long");
     set_release(ch, c);
 
+    // An empty pulse that repeats the last count
+    send(ch, c - 1, 0);
+    settle(ch, "empty duplicate");
+
     // CS: groups written early for the last pulse of a pending job
     if (CS) run_pending(ch, c);
 
     // Ring overflow, then a gap whose fills overflow too
     for (int k = 0; k < slots + 3; k++) send(ch, c++, n_r);
+    send(ch, c++, 0);
     c += 2;
     send(ch, c++, n_r);
     settle(ch, "overflow");
