@@ -412,8 +412,12 @@ module lip_phgen_cs_geo
   assign trial_diff = {diff_upper[REM_HALF_W-1:0], diff_low[REM_HALF_W-1:0]};
   assign trial_fits = !diff_upper[REM_HALF_W];
 
-  // Seed sums of three terms take two steps
-  logic [63:0] step2_part;
+  // Seed sums of three terms take two steps. The shifts by log2_nr are
+  // registered before their subtracts, because a variable shift and a 64-bit
+  // subtract do not fit one cycle together.
+  logic [63:0] phase2_q_shifted;
+  logic [63:0] phase2_l_shifted;
+  logic [63:0] step2_q_shifted;
   logic [63:0] step3_part;
 
   always_ff @(posedge clk) begin
@@ -545,9 +549,9 @@ module lip_phgen_cs_geo
               seeds.step1 <= c1[63:0] + p1[63:0];
               seeds.second1 <= {p1[62:0], 1'b0};
               seeds.step2_low <= q_value[63:0] + l_value[63:0];
-              seeds.phase2_high <= (q_value[63:0] << (2 * int'(log2_nr) - 2)) -
-                  (l_value[63:0] << (int'(log2_nr) - 1));
-              step2_part <= q_value[63:0] - (q_value[63:0] << log2_nr);
+              phase2_q_shifted <= q_value[63:0] << (2 * int'(log2_nr) - 2);
+              phase2_l_shifted <= l_value[63:0] << (int'(log2_nr) - 1);
+              step2_q_shifted <= q_value[63:0] << log2_nr;
               seeds.second2 <= {q_value[62:0], 1'b0};
               seeds.phase3 <= f0[63:0] + c30[63:0];
               step3_part <= f1[63:0] + c31[63:0];
@@ -557,7 +561,8 @@ module lip_phgen_cs_geo
             end
 
             default: begin
-              seeds.step2_high <= step2_part + l_value[63:0];
+              seeds.phase2_high <= phase2_q_shifted - phase2_l_shifted;
+              seeds.step2_high <= q_value[63:0] - step2_q_shifted + l_value[63:0];
               seeds.step3 <= step3_part + h3[63:0];
               state <= ST_DONE;
             end
