@@ -713,7 +713,12 @@ module tb_ct #(
       end
     end
     cycles = cycle - start_cycle;
-    if (busy) fail("pass did not finish");
+    // A hung pass would make every later case wait out its own timeout
+    if (busy) begin
+      fail("pass did not finish");
+      $display("tb_ct: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_ct: %s hung, later cases not run", test_name);
+    end
     if (stop_at_reads > 0 && !stop_seen) fail("stop point never reached");
     if (reads_outstanding != 0) fail("reads outstanding after busy fell");
     if (writes_pending() != 0) fail("writes outstanding after busy fell");

@@ -361,7 +361,7 @@ module tb_phgen #(
       expected.push_back(want);
     end
     start_pass(PASS_R, prm);
-    while (received < line_len) begin
+    for (int waited = 0; received < line_len && waited < 50 * line_len + 10000; waited++) begin
       @(posedge clk);
       if (chirp_bus.valid && chirp_bus.ready) begin
         bit is_last = received == line_len - 1;
@@ -378,6 +378,7 @@ module tb_phgen #(
         received++;
       end
     end
+    check(received == line_len, "pass R line incomplete");
     repeat (3) @(posedge clk);
     check(!busy && table_queue.size() == 0, "pass R did not finish cleanly");
   endtask
