@@ -33,15 +33,6 @@ $(shell mkdir -p $(BUILD_DIR) && { echo '$(SIM_KEY)' | cmp -s - $(SIM_STAMP) || 
 UNIT_DEPS := $(SIM_STAMP) $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/*/*.sv rtl/*/*/*.f \
 	dv/model/*.c dv/model/*.h sw/*.h)
 
-# Generated C++ is often the same from one build to the next, above all in
-# the mutant copies, so it is compiled through ccache. Verilator includes a
-# precompiled header, which ccache only caches with this sloppiness.
-export OBJCACHE ?= ccache
-export CCACHE_DIR ?= $(BUILD_DIR)/ccache
-export CCACHE_BASEDIR ?= /
-export CCACHE_NOHASHDIR ?= 1
-export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
-
 UNIT_TESTS :=
 UNIT_BINS :=
 CI_TARGETS :=

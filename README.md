@@ -102,8 +102,7 @@ failed.
 Every unit test is split into a build step (`build-<unit>`) and a run step
 (`test-<unit>`). Unit binaries are compiled at `UNIT_OPT` (`-O0`, `-O1`
 for `lip_fft`), because for runs of a few seconds the compile time
-dominates. The top-level testbench stays at `-O2`. C++ is compiled through ccache with its cache in
-`build/ccache`, because the mutant copies regenerate mostly the same files.
+dominates. The top-level testbench stays at `-O2`.
 A change of the simulation flags, such as `COVERAGE=1`, rebuilds every
 binary.
 
