@@ -92,8 +92,8 @@ make -k -j$(nproc) ci JOBS=2
 ```
 
 `make ci` first builds the two top-level testbenches and runs lint, then
-runs test, elab and mutants in one make, so that `-j` packs them onto the
-cores. The 2,048 x 2,048 runs and `test-top-sizes` set the wall time, and
+runs test, elab, mutants and formal in one make, so that `-j` packs them onto
+the cores. The 2,048 x 2,048 runs and `test-top-sizes` set the wall time, and
 because their testbenches already exist they are the first jobs of the
 second make. `JOBS` is the `-j` of each Verilator
 C++ build. With `-k` every check runs to its verdict even after one has
@@ -108,7 +108,7 @@ binary.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, test, elab and mutants, the checks of CI |
+| `make ci` | lint, test, elab, mutants and formal, the checks of CI |
 | `make lint` | Verilator `-Wall` and slang on the RD and CS builds, waivers in `syn/lint_waivers.vlt` with reasons |
 | `make test` | every unit test (`test-<unit>`, in both builds where the unit has a `BUILD` parameter), the model checks (`test-model`) and the top-level tests (`test-top-<name>`, the `test-top-cs_*` tests on a second testbench build with `BUILD = 1`) |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net, in both builds |
@@ -117,6 +117,7 @@ binary.
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
 | `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst`, merged from the data of a `COVERAGE=1` build (`make COVERAGE=1 coverage` runs `make test` instrumented first), with the exclusions in `dv/coverage/exclusions.tsv`; fails under 90 % or on a cover point never hit. Not part of CI (see the known issues) |
 | `make formal` | every SymbiYosys proof, one line each with its kind (unbounded, or bounded with its depth) and CPU time; `make formal-ct` and `make formal-ct-cs` run the corner-turn proofs of one build |
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
@@ -241,7 +242,20 @@ each unit is printed unit by unit. Yosys took 11 minutes for the RD build and
 minutes on each linked netlist. The first full-size run found `lip_out` at -199.9 ps, a power sum register
 driving the scale multiplier's whole partial-product array. The sums are now
 registered once more before the multiply, and the figures above are from
-after that change. `make pnr PNR_UNIT=csr` routed `lip_csr` with 0 router
+after that change.
+
+Three RTL changes came after these runs, and a full-size `make synth-rd` or
+`make synth-cs` has not been run since. The CS build no longer carries the
+pass R, A, W and C logic of `lip_phgen` and `lip_spmul`, which it never ran,
+`lip_rcmc` clears its pipeline from registered controls, and the CS geometry
+engine registers its shifts by log2(N_r) ahead of the subtracts that used
+them in the same cycle. The CS rows of `lip_phgen`, `lip_spmul` and the
+linked block above are therefore from before those changes. The whole CS
+`lip_phgen` at `LOG2_N = 10`, run by hand through the unit scripts of
+`make synth` between the first and the third change, had 645,894 cells
+(960,183 before the first) and missed 3.0 ns by 69.8 ps on that shift and
+subtract stage. One geometry engine alone (`make synth-phgen-cs`) went from
++4.6 ps to +164.9 ps with the third change (118,918 and 119,297 cells). `make pnr PNR_UNIT=csr` routed `lip_csr` with 0 router
 violations, +132.0 ps worst setup and +26.9 ps worst hold slack over both
 corners (see the known issues for the register map it used).
 
@@ -271,11 +285,28 @@ equivalent, in 45 minutes on the shared machine under heavy load.
   no negative setup or hold slack at either corner (+132.0 ps setup and
   +56.7 ps hold at WC, +26.9 ps hold at BC), in 142 minutes. That run used
   the register map with 16 geometry words and no auxiliary base, so the
-  current `lip_csr` (32 words and the auxiliary base) has not been laid out.
+  current `lip_csr` (32 words and the auxiliary base) has not been laid out
+  to the end. A run of `make pnr PNR_UNIT=csr` on it (20,711 cells) passed
+  global routing with +32.8 ps setup and +31.0 ps hold slack and was stopped
+  in the second iteration of detailed routing (5,210 violations after the
+  first) after 151 minutes, to free the machine for the CI measurements.
   No other unit has a layout, and the gate-level run of a top-level test on a
   synthesized netlist has not been done (only `make gls-csr`).
-- `make coverage` and `make formal` are not in CI yet, although every unit
-  now runs at the top level.
+- `make coverage` is not in CI. An instrumented build of the top-level
+  testbench did not finish compiling within 40 minutes on the shared machine
+  (one `-Os` file of Verilator's slow code alone), instrumented unit builds
+  took about twice as long as plain ones, and CI is already over its
+  two-core aim without coverage. Its figures come from the unit tests alone,
+  run on the coverage branch before the RTL clean-up was merged (the phgen
+  compressor move and the geometry engine split came later): 4,318 of 4,321
+  lines (99.9 %) and 1,763 of 1,766 branches (99.8 %), with 55 of the 57
+  cover points hit. The two top-level cover points (an abort with 128 reads
+  in flight, and the other channel's job completing after it) and the lines
+  of `lip_top.sv` need the top-level tests, which have not run instrumented,
+  so `make coverage` on unit data fails on those points. Three holes are
+  open: the geometry engine's divide step with a saturated quotient, an
+  infinity or NaN through the inverse FFT scaling, and one `else` branch of
+  `lip_ingest_slot`.
 - In `make formal` the corner-turn proofs of pass A (40 cycles) and passes S1
   and S2 (36 cycles) are bounded short of a whole pass to fit the CI budget
   (A ends at cycle 59 at the proof sizes), so the check that every block is
