@@ -182,10 +182,21 @@ CS block 2,032,883 cells and 429 macros with +92.4 ps, both inside
 path into any unit comes from the APB ports into ``lip_csr`` (+533.8 ps and
 +512.1 ps).
 
+These figures predate three changes that have not been synthesized at full
+size since. The CS build dropped the pass R, A, W and C logic of
+``lip_phgen`` and ``lip_spmul``, ``lip_rcmc`` clears from registered
+controls, and the CS geometry engine registers its shifts by log2(N_r)
+before the subtracts that follow them. That shift and subtract stage was the
+worst path of the CS ``lip_phgen``, and after the first change a reduced-size
+run of the whole unit missed 3.0 ns on it by 69.8 ps. With the split, one
+engine alone (``make synth-phgen-cs``) has +164.9 ps.
+
 The ``lip_csr`` layout was run at full size, at 20 % utilization and with two
 threads. It ran with the register map of 16 geometry words and no auxiliary
 base, before the CS build added them, and the current ``lip_csr`` has not been
-laid out again.
+laid out to the end. A run on the current map (20,711 cells) passed global
+routing with +32.8 ps setup and +31.0 ps hold slack and was stopped in
+detailed routing.
 
 .. list-table::
    :header-rows: 1
