@@ -103,6 +103,27 @@ def next_ident(rows):
     return max((int(row[0][1:]) for row in rows), default=0) + 1
 
 
+def write_table(rows):
+    with open(TABLE, "w") as table:
+        table.write(HEADER)
+        for row in rows:
+            table.write("\t".join(row) + "\n")
+
+
+def draw_pair(rows, unit, pool, where):
+    """Add one control and one data row drawn from the pool, then write the table."""
+    next_id = next_ident(rows)
+    for kind in ("control", "data"):
+        chosen = shuf([row for row in pool if row[3] == kind], 1)
+        if not chosen:
+            sys.exit(f"{unit}: no {kind} line {where}")
+        for path, number, text, _ in chosen:
+            rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
+                         text.strip(), mutate(text).strip(), TESTS[unit]])
+            next_id += 1
+    write_table(rows)
+
+
 def draw(units):
     rows = read_table()
     drawn_units = {row[1] for row in rows}
@@ -121,10 +142,7 @@ def draw(units):
                 rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
                              text.strip(), mutate(text).strip(), TESTS[unit]])
                 next_id += 1
-    with open(TABLE, "w") as table:
-        table.write(HEADER)
-        for row in rows:
-            table.write("\t".join(row) + "\n")
+    write_table(rows)
 
 
 def extend(unit, files):
@@ -135,19 +153,7 @@ def extend(unit, files):
     if reused:
         sys.exit(f"{unit}: rows already drawn from {' '.join(reused)}")
     pool = candidates(unit, set(files))
-    next_id = next_ident(rows)
-    for kind in ("control", "data"):
-        chosen = shuf([row for row in pool if row[3] == kind], 1)
-        if not chosen:
-            sys.exit(f"{unit}: no {kind} line in the new files")
-        for path, number, text, _ in chosen:
-            rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
-                         text.strip(), mutate(text).strip(), TESTS[unit]])
-            next_id += 1
-    with open(TABLE, "w") as table:
-        table.write(HEADER)
-        for row in rows:
-            table.write("\t".join(row) + "\n")
+    draw_pair(rows, unit, pool, "in the new files")
 
 
 def build_target(test):
@@ -180,19 +186,7 @@ def since(unit, base):
     if any((path, text.strip()) in drawn for path, _, text, _ in pool):
         sys.exit(f"{unit}: rows already drawn from the lines added since {base}")
 
-    next_id = next_ident(rows)
-    for kind in ("control", "data"):
-        chosen = shuf([row for row in pool if row[3] == kind], 1)
-        if not chosen:
-            sys.exit(f"{unit}: no {kind} line added since {base}")
-        for path, number, text, _ in chosen:
-            rows.append([f"M{next_id:02d}", unit, kind, path, str(number),
-                         text.strip(), mutate(text).strip(), TESTS[unit]])
-            next_id += 1
-    with open(TABLE, "w") as table:
-        table.write(HEADER)
-        for row in rows:
-            table.write("\t".join(row) + "\n")
+    draw_pair(rows, unit, pool, f"added since {base}")
 
 
 def run_one(row, workdir, jobs):
