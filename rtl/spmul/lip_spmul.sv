@@ -322,7 +322,20 @@ module lip_spmul
     assign fire = 1'b0;
     assign occupancy = '0;
     assign valid_pipe = '0;
-    assign fifo_rst_n = rst_n;
+
+    // The lanes of lip_spmul_cs drop their outputs a cycle after a stop, as
+    // the RD output FIFO does, and the bound checks pause over that cycle
+    logic cs_flush;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cs_flush <= 1'b0;
+      end else begin
+        cs_flush <= pass.ctl.stop;
+      end
+    end
+
+    assign fifo_rst_n = rst_n && !cs_flush;
     assign fifo_in_ready = 1'b1;
     assign fifo_count = '0;
 
