@@ -50,6 +50,8 @@ module tb_phgen #(
   int failed = 0;
   int reported = 0;
 
+  localparam int FAIL_LIMIT = 1000;
+
   task automatic check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -59,6 +61,13 @@ module tb_phgen #(
       if (reported <= 10) begin
         $display("ERROR: %s", what);
         $fflush();
+      end
+
+      // A broken lane fails every later check too, and some faults make the
+      // simulation itself very slow, so the run ends here
+      if (failed >= FAIL_LIMIT) begin
+        $display("phgen: %0d passed, %0d failed", passed, failed);
+        $fatal(1, "phgen: stopped after %0d failures", failed);
       end
     end
   endtask

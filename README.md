@@ -259,19 +259,17 @@ subtract stage. One geometry engine alone (`make synth-phgen-cs`) went from
 violations, +132.0 ps worst setup and +26.9 ps worst hold slack over both
 corners (see the known issues for the register map it used).
 
-Mutants: the table holds 47 rows (deliberate test bugs) drawn over every
+Mutants: the table holds 46 rows (deliberate test bugs) drawn over every
 unit, 30 from the first draw, 9 from the new files of the CS build and the
 power output, and 8 from the lines that the CS build added inside the older
 files of `lip_ct`, `lip_route`, `lip_seq` and `lip_dce`
-(`tools/mutants.py since`). M15 and M48 are proved equivalent by eqy
+(`tools/mutants.py since`), less M28 and M35, which left the table (see
+`dv/mutants/README.rst`). M15 and M48 are proved equivalent by eqy
 (`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38 are
-waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`. On the
-last `make mutants` run, which had the first 39 rows, every other row was
-caught by its test (39 passed, 0 failed, 29 minutes with three rows at a time
-on the shared machine). Rows M41 to M48 were run alone with the script behind
-`make mutants` (`tools/mutants.py run ct route seq dce --ids M41 ... M48
---parallel 2`): 8 passed, 0 failed, seven caught by their tests and M48
-equivalent, in 45 minutes on the shared machine under heavy load.
+waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`. In the
+last `make mutants` run (inside `.ci/run` on six cores) every other row but
+M27 was caught by its test. M27 was still running when that run was stopped
+(see the known issues), and alone it is now killed (`make mutant-M27`).
 
 ## Known issues
 
@@ -314,15 +312,32 @@ equivalent, in 45 minutes on the shared machine under heavy load.
   are bounded just past a whole pass. No corner-turn property is proved
   unbounded, because PDR did not converge on them. `lip_seq` and `lip_axi`
   have no formal proof.
-- CI time has not been measured on this tree, and it is likely over the
-  limits. A run of `.ci/run` on six cores of the shared machine had passed
-  lint, every unit test and 25 of the 27 top-level tests after 35 minutes
-  when it was stopped by mistake, together with a two-core run
-  (`taskset -c 0,1`) that had passed lint, every unit test and 3 top-level
-  tests after 33 minutes. `make test` now holds four 2,048 x 2,048 runs of
-  10 to 11 minutes each and `make mutants` 47 rows, each of which rebuilds a
-  unit test in both builds, so by that pace two cores would need about two
-  hours, over the 100 minutes aimed at and close to CI's limit of 120.
+- CI time misses both aims, and no run on eight free cores was made. On the
+  final tree, `.ci/run` on six cores (`taskset -c 2-7`, while a two-core run
+  used the other two) finished every check but one planted bug within 45
+  minutes: lint, both testbench builds, all top-level tests (the four
+  2,048 x 2,048 runs first, done after 13 minutes), elab, 45 of the 46
+  mutant rows, every unit test and `make formal`. The last row, M27 (an
+  extra generate loop in the phgen compressor tree), was still running its
+  unit test after 22 minutes, because the mutant makes Verilator evaluate
+  multiply driven logic very slowly and the test goes on through every case
+  after its first failures; it was stopped there, so that run has no
+  end-to-end time. The phgen unit test now ends after 1,000 failed checks,
+  and `make mutant-M27` then kills M27 in under a minute. The two-core run (`taskset -c 0,1`) of the same tree had
+  finished lint, elab, both testbench builds and all top-level tests after
+  49 minutes, with the unit tests, the 46 mutant rows and `make formal`
+  still to run, when it was stopped at the end of the working session. By
+  the six-core run, the mutant rows alone take about two hours of one core,
+  so two cores need about two hours in all, over the 100 minutes aimed at
+  and at CI's limit of 120. An earlier two-core run, before the long runs
+  were started first and before the corner-turn and phgen unit tests ended
+  on a hung pass, had done 34 of 39 rows and none of the long runs after 81
+  minutes. The mutant rows are the cost to cut next (each rebuilds its unit
+  test in both builds at `-O0`, and a killed row still runs its whole test).
+  One failure of that run, `test-top-cs_abort` (the output handshake check
+  of `lip_spmul` fired after a stop in the CS build), was fixed afterwards;
+  the check had been paused by logic the CS build no longer contains, and
+  the fixed test passes (`make test-top-cs_abort`, 44 passed, 0 failed).
 - `test-top-abort_reads` and `test-top-cs_abort` see exactly 128 reads in
   flight at the abort, so the corner turn meets the requirement with no
   margin in passes B and S1.
@@ -355,9 +370,9 @@ equivalent, in 45 minutes on the shared machine under heavy load.
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, and the CS
   build's three geometry engines are about 119,000 cells each. `lip_out` grew
   to about 110,000 cells with the power path.
-- Planted bugs: the table has 47 rows. M35 left it because it does not build.
-  Rows M41 to M48 have been run alone, but not yet in a whole `make mutants`
-  run.
+- Planted bugs: M28 left the table because its line was rewritten, and no
+  new draw was made for the lines that replaced it. M27 was last run alone
+  (`make mutant-M27`, killed), not inside a whole `make mutants` run.
 - Logic written twice that could become one piece: the memory helpers in
   `dv/model/lip_cs.c` and `dv/model/lip_model.c`, and the two corner-turn
   formal harnesses.
