@@ -326,7 +326,7 @@ M27 was caught by its test. M27 was still running when that run was stopped
   and `make mutant-M27` then kills M27 in under a minute. The two-core run (`taskset -c 0,1`) of the same tree had
   finished lint, elab, both testbench builds and all top-level tests after
   49 minutes, with the unit tests, the 46 mutant rows and `make formal`
-  still to run, when it was stopped at the end of the working session. By
+  still to run, when it was stopped for lack of time. By
   the six-core run, the mutant rows alone take about two hours of one core,
   so two cores need about two hours in all, over the 100 minutes aimed at
   and at CI's limit of 120. An earlier two-core run, before the long runs
