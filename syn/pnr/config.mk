@@ -39,6 +39,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Timing repair may insert hold buffers up to this share of the instances
+export PNR_MAX_BUFFER_PERCENT ?= 60
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/repair_cap.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair_cap.tcl
+
 # Corners, setup at WC and both checks at WC and BC
 export CORNER = WC
 export CORNERS = WC BC
