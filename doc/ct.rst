@@ -402,8 +402,10 @@ Formal proof
 
 The pass invariant (every block written exactly once per pass, none read
 before its write has completed) is proved with SymbiYosys on ``lip_ct`` at
-N_r = 8 by N_p = 4, one pass type per proof, in both builds. The harness,
-its assumptions and the depth of each proof are described in the formal
-proofs document. ``lip_ct_chk`` checks the same rules as concurrent
+N_r = 8 (S1 and S2 at N_r = 4) by N_p = 4, in both builds. Each pass type
+has a bounded proof that reaches past a whole pass, and the rule that an
+idle unit has no read outstanding is proved unbounded. The harness, its
+assumptions and the depth of each proof are described in the formal proofs
+document. ``lip_ct_chk`` checks the same rules as concurrent
 assertions in every simulation.
 

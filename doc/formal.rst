@@ -77,62 +77,128 @@ The queue proofs use PDR (``abc pdr``) and the corner-turn proofs use
 Corner turn
 -----------
 
-The harness instantiates ``lip_ct`` with ``LOG2_N`` = 3 and an 8-beat return
-buffer, and runs passes on N_r = 8 range samples by N_p = 4 pulses with a
-chirp of 4 samples. That leaves two cell pairs by one group of four pulses,
-so two work blocks, the fewest at which one block can be written while the
-other is read. Every flip-flop starts at zero and reset is asserted in the
-first cycle only.
+One harness, ``ct_formal``, drives ``lip_ct`` of either build (``BUILD``).
+The reader, emitter, writer and the four-line write-combining buffer are all
+the RTL as built, with ``LOG2_N`` = 3 and an 8-beat return buffer. The RD
+passes and S3 run on N_r = 8 range samples by N_p = 4 pulses with a chirp of
+4 samples. That leaves two cell pairs by one group of four pulses, so two
+work blocks, the fewest at which one block can be written while the other
+is read. S1 and S2 run at N_r = 4 with a chirp of 2, for the reason given
+under depths below. Every flip-flop starts at zero and reset is asserted in
+the first cycle only.
 
-Each proof task fixes one pass type, and the environment starts that pass
-again whenever the unit is idle. Otherwise it is free in every cycle. It may
-stop a pass, stall AR, AW and W, return R beats and B responses at any time
-(bursts in order, and a B only for a burst whose W beats are all in), and
-take or return samples on the datapath streams at any rate, as long as it
-never returns more samples than it was sent. Sample data and read data are
-held at zero because no property depends on them. P0 and the watched block
-are taken from free inputs in the reset cycle and then held, so the solver
-chooses both.
+Each bounded task fixes one pass type, and the environment starts that pass
+again whenever the unit is idle. Otherwise it is free in every cycle. It
+may stop a pass once (``lip_seq`` never sends a second stop), stall AR, AW
+and W, return R beats and B responses at any time (bursts in order, and a B
+only for a burst whose W beats are all in), and take or return samples on
+the datapath streams at any rate, as long as it never returns more samples
+than it was sent. Sample data and read data are held at zero because no
+property depends on them. P0, the watched unit and the watched WCB entry are
+taken from free inputs in the reset cycle and then held, so the solver
+chooses them.
 
-For the watched block the harness asserts the following:
+Both buffers are counted in 32-byte units, the size of an S1 write. The aux
+buffer (CS build only) comes first, and work block b is units 2b and 2b + 1
+after it. For the watched unit the harness asserts the following:
 
-- every write goes to a block of the work buffer, and only passes A, B and C
-  write;
-- the block is written at most once per pass, and in passes B and C never
+- only passes A, B, C, S1 and S2 write. S1 writes one-beat bursts inside
+  the aux buffer, and every other pass writes whole work blocks as 2-beat
+  bursts on block boundaries;
+- the unit is written at most once per pass, and in passes B and C never
   before its own read has returned;
-- passes B, C and D read only the work buffer, and never a block whose write
-  still waits for its B response;
-- a pass that was not stopped has written the block by the time ``busy``
-  falls;
-- when ``busy`` is low, no burst, B response, AR or AW is outstanding.
+- S2 reads only the aux buffer, and B, C, D and S3 only the work buffer;
+- no pass reads the unit while a write of it waits for its B response. The
+  open writes are counted across passes;
+- the watched WCB entry (one word of one of the four lines) is written only
+  when empty and read out only when full;
+- a pass that was not stopped has written every unit of its buffer by the
+  time ``busy`` falls;
+- when ``busy`` is low, no B response is owed and no AW is waiting.
 
-The last two rules carry the ordering across passes. Because a pass ends only
-with every write answered, the next pass can never read a block before its
-write has completed.
+The read side of the idle rule, no burst outstanding and no AR waiting
+while ``busy`` is low, is proved on its own and unbounded (``idle_rd`` and
+``idle_cs``), with any pass type of the build in any order. As a bounded
+check it was the costliest one. k-induction closes at depth 4 once three
+invariants are added: the harness count of open bursts equals the reader's
+``reads_in_flight``, the reader state is a legal encoding, and in
+``ST_IDLE`` and ``ST_SETUP`` the reader has no AR waiting and no read in
+flight.
 
-The CS build adds passes S1, S2 and S3. S1 writes single 32-byte beats, so
-its harness counts both buffers in 32-byte units: the 8 beats of the
-auxiliary buffer and the two halves of each work block. It asserts that S1
-writes only one-beat bursts inside the auxiliary buffer, that S2 writes only
-2-beat bursts on block boundaries and reads only the auxiliary buffer, that
-S3 reads only the work buffer and writes nothing, and the write-once,
-read-after-write, completion and idle rules above for the watched unit.
+The end-of-pass and idle rules carry the ordering across passes. Because a
+pass ends only with every read returned and every write answered, the next
+pass can never read a block before its write has completed.
 
-The cover task of each harness (``sby ct.sby cover``, outside
-``make formal``) shows the shortest complete pass of each kind. At these
-sizes pass A ends at cycle 59, because its 32 samples leave one per cycle and
-every block waits for all four pulses. B and C end at cycle 30, and D and S3
-at 24. S1 writes its first watched unit at cycle 29, and no complete S1 or S2
-pass was found within 46 cycles.
+Depths
+^^^^^^
 
-Passes B, C, D and S3 are bounded just past their shortest whole pass, so
-every check, including the one at the end of the pass, is reached. Pass A is
-bounded at 40 cycles and S1 and S2 at 36 to keep ``make formal`` within the
-CI budget (S1 and S2 at 40 cycles took 286 s and 295 s each). For them the
-write-once, buffer and ordering checks hold over those cycles, but the
-end-of-pass and idle checks after the pass are not reached. PDR did not
-converge on any pass within 15 minutes, so no corner-turn property is proved
-unbounded.
+The cover tasks (``sby ct.sby cover_rd`` and ``cover_cs``, outside
+``make formal``) show the shortest complete pass of each kind. Every bounded
+task reaches past the end of the longest of these over all P0, so every
+check above is reached, the end-of-pass and idle checks included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size (N_r, chirp)
+     - Whole pass ends at cycle
+     - Depth
+   * - ``pass_a``
+     - 8, 4
+     - 59, or 60 when P0 is not a multiple of 4
+     - 61
+   * - ``pass_b``, ``pass_c``
+     - 8, 4
+     - 30
+     - 32
+   * - ``pass_d``, ``pass_s3``
+     - 8, 4
+     - 24
+     - 26
+   * - ``pass_s1``
+     - 4, 2
+     - 39, or 40 when P0 is not a multiple of 4
+     - 41
+   * - ``pass_s2``
+     - 4, 2
+     - 40
+     - 41
+   * - ``pass_s1_wide``
+     - 8, 4
+     - 49, or 50 when P0 is not a multiple of 4
+     - 36, short of the end
+
+With a free environment the cost of each BMC step climbs steeply once the
+writes of a pass begin. At N_r = 8, S1 and S2 end at cycles 50 and 54, and
+on the shared machine S1 took 134 s of CPU time to reach cycle 39 and S2
+112 s to reach cycle 48, each further step costing more. At N_r = 4 both end
+by cycle 40. S1 at N_r = 4 has a single group of its transposing mode, so
+the WCB never refills a word there. ``pass_s1_wide`` therefore keeps S1 at
+N_r = 8, where the second group refills the words of the first, bounded at
+36 cycles as before. Its write, refill and ordering checks hold over those
+cycles, but its end-of-pass check is not reached.
+
+We also tried PDR (``abc pdr``) on the whole property set. On pass A it
+proved the write-pass and read-after-write checks after about 8 minutes and
+left the rest open, so only the read side of the idle rule is unbounded.
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+Each row below is a bug planted on purpose to show that a proof can fail.
+``make formal-faults`` copies ``rtl/`` and ``dv/formal/`` for each row of
+``dv/formal/ct/faults.tsv``, changes the one line there and runs the named
+proof, which must fail. The product RTL is never changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Proof
+     - Line
+     - Planted change
+     - Caught by
 
 FIFO and skid buffer
 --------------------

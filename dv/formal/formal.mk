@@ -12,9 +12,12 @@ FORMAL_PROOFS := \
 	ct_pass_b:ct:ct:pass_b \
 	ct_pass_c:ct:ct:pass_c \
 	ct_pass_d:ct:ct:pass_d \
-	ct_pass_s1:ct:ct_cs:pass_s1 \
-	ct_pass_s2:ct:ct_cs:pass_s2 \
-	ct_pass_s3:ct:ct_cs:pass_s3
+	ct_pass_s1:ct:ct:pass_s1 \
+	ct_pass_s1_wide:ct:ct:pass_s1_wide \
+	ct_pass_s2:ct:ct:pass_s2 \
+	ct_pass_s3:ct:ct:pass_s3 \
+	ct_idle_rd:ct:ct:idle_rd \
+	ct_idle_cs:ct:ct:idle_cs
 
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
@@ -42,7 +45,7 @@ $(FORMAL_DIR)/%.result: $(FORMAL_SOURCES)
 	else kind="bounded, depth $$(awk '$$1 == "depth" { print $$2 }' $$config 2>/dev/null)"; fi; \
 	printf '%-8s %-12s %-20s %5d s CPU\n' "$$status" "$*" "$$kind" $$seconds > $@
 
-.PHONY: formal formal-ct formal-ct-cs
+.PHONY: formal formal-ct formal-ct-cs formal-faults
 formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_NAMES)))
 	@cat $^
 	@passed=$$(grep -c '^PASS ' $^ /dev/null | awk -F: '{s += $$NF} END {print s}'); \
@@ -51,10 +54,36 @@ formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_NAMES)))
 	grep -L '^PASS ' $^ | xargs -r rm -f; \
 	[ $$passed -eq $$total ]
 
-formal-ct: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,ct_pass_a ct_pass_b ct_pass_c ct_pass_d))
+formal-ct: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,ct_pass_a ct_pass_b ct_pass_c ct_pass_d ct_idle_rd))
 	@cat $^
 	@failed=$$(grep -L '^PASS ' $^); rm -f $$failed; [ -z "$$failed" ]
 
-formal-ct-cs: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,ct_pass_s1 ct_pass_s2 ct_pass_s3))
+formal-ct-cs: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,ct_pass_s1 ct_pass_s1_wide ct_pass_s2 ct_pass_s3 ct_idle_cs))
 	@cat $^
 	@failed=$$(grep -L '^PASS ' $^); rm -f $$failed; [ -z "$$failed" ]
+
+# Deliberate test bugs: each row of faults.tsv is applied to its own copy of
+# rtl/ and must make its proof fail
+FORMAL_FAULTS := dv/formal/ct/faults.tsv
+
+formal-faults: $(FORMAL_FAULTS) $(FORMAL_SOURCES)
+	@status=0; \
+	while IFS=$$'\t' read -r id proof file line old new; do \
+	  [ "$$id" = id ] && continue; \
+	  copy=$(abspath $(FORMAL_DIR))/faults/$$id; \
+	  rm -rf $$copy; mkdir -p $$copy/dv; \
+	  cp -r rtl $$copy/; cp -r dv/formal $$copy/dv/; \
+	  if ! awk -v n="$$line" -v old="$$old" -v new="$$new" \
+	      'NR == n { i = index($$0, old); if (i == 0) bad = 1; else $$0 = substr($$0, 1, i - 1) new substr($$0, i + length(old)) } \
+	       { print } END { exit bad }' $$file > $$copy/$$file; then \
+	    printf '%-8s %-4s %-12s %s:%s\n' ERROR $$id $$proof $$file $$line; status=1; continue; \
+	  fi; \
+	  spec=$$(echo '$(FORMAL_PROOFS)' | tr ' ' '\n' | grep "^$$proof:"); \
+	  sby_file=$$(echo $$spec | cut -d: -f3); task=$$(echo $$spec | cut -d: -f4); folder=$$(echo $$spec | cut -d: -f2); \
+	  ( cd $$copy/dv/formal/$$folder && timeout $(FORMAL_TIMEOUT) sby -f -d $$copy/run $$sby_file.sby $$task < /dev/null ) \
+	    > $$copy/sby.log 2>&1; \
+	  result=$$(cut -d' ' -f1 $$copy/run/status 2>/dev/null); \
+	  if [ "$$result" = FAIL ]; then verdict=CAUGHT; else verdict=MISSED; status=1; fi; \
+	  printf '%-8s %-4s %-12s %s:%s\n' $$verdict $$id $$proof $$file $$line; \
+	done < $(FORMAL_FAULTS); \
+	exit $$status

@@ -126,6 +126,24 @@ module lip_ct_chk
   a_no_issue_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !r_valid);
 
+  // Bursts and B responses outstanding, counted here rather than taken from the unit
+  logic [9:0] reads_open;
+  logic [9:0] writes_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open  <= '0;
+      writes_open <= '0;
+    end else begin
+      reads_open  <= reads_open + 10'(ar_valid && ar_ready) - 10'(r_valid && r_last);
+      writes_open <= writes_open + 10'(aw_valid && aw_ready) - 10'(b_valid);
+    end
+  end
+
+  a_idle_responses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !busy |-> reads_open == '0 && writes_open == '0);
+
   // WCB entries: written once, read out, then refilled
   logic [3:0][WORDS-1:0] wcb_full;
 
@@ -165,8 +183,10 @@ module lip_ct_chk
     logic [BLOCKS-1:0] written;
     logic [BLOCKS-1:0] read_done;
     logic [BLOCKS-1:0] write_open;
+    logic [BLOCKS-1:0] aux_open;
     logic [BLOCK_W-1:0] read_queue[RBUF_DEPTH];
     logic [BLOCK_W-1:0] write_queue[512];
+    logic write_queue_aux[512];
     logic [RBUF_LOG2-1:0] read_head;
     logic [RBUF_LOG2-1:0] read_tail;
     logic [8:0] write_head;
@@ -193,6 +213,7 @@ module lip_ct_chk
       if (!rst_n) begin
         /* verilator lint_off WIDTHCONCAT */
         write_open <= '0;
+        aux_open <= '0;
         /* verilator lint_on WIDTHCONCAT */
         write_head <= '0;
         write_tail <= '0;
@@ -223,13 +244,16 @@ module lip_ct_chk
 
         if (aw_valid && aw_ready) begin
           written[aw_block] <= 1'b1;
-          write_open[aw_block] <= 1'b1;
+          if (pass_q == PASS_S1) aux_open[aw_block] <= 1'b1;
+          else write_open[aw_block] <= 1'b1;
           write_total <= write_total + (BLOCK_W + 1)'(1);
           write_queue[write_tail] <= aw_block;
+          write_queue_aux[write_tail] <= pass_q == PASS_S1;
           write_tail <= write_tail + 9'd1;
         end
         if (b_valid) begin
-          write_open[write_queue[write_head]] <= 1'b0;
+          if (write_queue_aux[write_head]) aux_open[write_queue[write_head]] <= 1'b0;
+          else write_open[write_queue[write_head]] <= 1'b0;
           write_head <= write_head + 9'd1;
         end
       end
@@ -254,9 +278,9 @@ module lip_ct_chk
     a_s1_burst :
     assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid && aw_ready && pass_q == PASS_S1 |-> aw_len == '0);
-    a_s2_burst :
+    a_block_burst :
     assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid && aw_ready && pass_q == PASS_S2 |-> aw_len == axi_len_t'(1) && aw_offset[5:0] == '0);
+      aw_valid && aw_ready && pass_q != PASS_S1 |-> aw_len == axi_len_t'(1) && aw_offset[5:0] == '0);
     a_read_aux :
     assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid && ar_ready && pass_q == PASS_S2 |-> ar_aux_offset < aux_bytes);
@@ -270,9 +294,21 @@ module lip_ct_chk
     a_write_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid && aw_ready && pass_q inside {PASS_B, PASS_C} |-> read_done[aw_block]);
+    // Any read that lands in the work or aux area, in whichever pass
+    logic [BLOCK_W-1:0] ar_aux_unit;
+    logic [BLOCK_W-1:0] ar_aux_last;
+
+    assign ar_aux_unit = BLOCK_W'(ar_aux_offset >> 5);
+    assign ar_aux_last = ar_aux_unit + BLOCK_W'(ar_len);
+
     a_read_after_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid && ar_ready && block_pass |-> !write_open[ar_block]);
+      ar_valid && ar_ready && pass_q != PASS_S1 && ar_work_offset < (addr_t'(blocks) << 6) |->
+        !write_open[ar_block]);
+    a_read_after_aux_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && ar_ready && ar_aux_offset < aux_bytes |->
+        !aux_open[ar_aux_unit] && !aux_open[ar_aux_last]);
     a_every_block :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
         busy
