@@ -119,11 +119,13 @@ after it. For the watched unit the harness asserts the following:
 The read side of the idle rule, no burst outstanding and no AR waiting
 while ``busy`` is low, is proved on its own and unbounded (``idle_rd`` and
 ``idle_cs``), with any pass type of the build in any order. As a bounded
-check it was the costliest one. k-induction closes at depth 4 once three
-invariants are added: the harness count of open bursts equals the reader's
+check it was the costliest one. k-induction proves it once three invariants
+are added: the harness count of open bursts equals the reader's
 ``reads_in_flight``, the reader state is a legal encoding, and in
 ``ST_IDLE`` and ``ST_SETUP`` the reader has no AR waiting and no read in
-flight.
+flight. The induction would close at depth 4, but we run it at depth 12 so
+that the base case is long enough to turn the planted bugs F9 and F10 below
+into real counterexamples rather than a failed induction step.
 
 The end-of-pass and idle rules carry the ordering across passes. Because a
 pass ends only with every read returned and every write answered, the next
@@ -199,6 +201,59 @@ proof, which must fail. The product RTL is never changed.
      - Line
      - Planted change
      - Caught by
+   * - F1
+     - ``ct_pass_a``
+     - ``lip_ct_wcb.sv`` 195
+     - a block drains once line 2 (not 3) has written its cell pair
+     - WCB entry read while empty, cycle 40
+   * - F2
+     - ``ct_pass_b``
+     - ``lip_ct_wr.sv`` 243
+     - the pass B write address steps by a beat, not a block
+     - write off a block boundary, cycle 25
+   * - F3
+     - ``ct_pass_c``
+     - ``lip_ct_rd.sv`` 197
+     - the pass C row stride is doubled
+     - read outside the work buffer, cycle 7
+   * - F4
+     - ``ct_pass_d``
+     - ``lip_ct_rd.sv`` 192
+     - passes B and D read twice as many beats
+     - read outside the work buffer, cycle 8
+   * - F5
+     - ``ct_pass_s1``
+     - ``lip_ct_wr.sv`` 224
+     - S1 writes half of its aux units
+     - end-of-pass check, cycle 36
+   * - F6
+     - ``ct_pass_s1_wide``
+     - ``lip_ct_wcb.sv`` 136
+     - every transposing word counts as free
+     - WCB entry written while full, cycle 31
+   * - F7
+     - ``ct_pass_s2``
+     - ``lip_ct_wr.sv`` 231
+     - one cell pair fewer of work blocks
+     - end-of-pass check, cycle 36
+   * - F8
+     - ``ct_pass_s3``
+     - ``lip_ct.sv`` 67
+     - S3 runs as pass B
+     - write in a pass that writes nothing, cycle 21
+   * - F9
+     - ``ct_idle_rd``
+     - ``lip_ct_rd.sv`` 319
+     - the reader leaves ``ST_DRAIN`` with an AR still waiting
+     - reader in ``ST_IDLE`` with an AR waiting or a read in flight, cycle 8
+   * - F10
+     - ``ct_idle_cs``
+     - ``lip_ct_rd.sv`` 325
+     - a stop sends the reader straight to ``ST_IDLE``
+     - reader in ``ST_IDLE`` with an AR waiting or a read in flight, cycle 7
+
+The full planted text is in ``faults.tsv``. Each row was caught in the last run
+of ``make formal-faults``.
 
 FIFO and skid buffer
 --------------------

@@ -30,6 +30,7 @@ module lip_ct_chk
     input logic r_valid,
     input logic r_last,
     input logic [8:0] reads_in_flight,
+    input logic reader_active,
     input logic [RBUF_LOG2:0] reserved,
     input logic [RBUF_LOG2:0] stored,
 
@@ -143,6 +144,13 @@ module lip_ct_chk
   a_idle_responses :
   assert property (@(posedge clk) disable iff (!rst_n)
     !busy |-> reads_open == '0 && writes_open == '0);
+
+  // Invariants of the unbounded idle proof
+  a_reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open == 10'(reads_in_flight));
+  a_reader_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !reader_active |-> !ar_valid && reads_in_flight == '0);
 
   // WCB entries: written once, read out, then refilled
   logic [3:0][WORDS-1:0] wcb_full;
@@ -340,6 +348,7 @@ bind lip_ct lip_ct_chk #(
     .r_valid        (rd.r_valid),
     .r_last         (rd.r_last),
     .reads_in_flight(reads_in_flight),
+    .reader_active  (rd_active),
     .reserved       (reserved),
     .stored         (stored),
     .aw_valid       (wr.aw_valid),

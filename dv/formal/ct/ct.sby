@@ -1,7 +1,8 @@
 # lip_ct at N_r = 8, N_p = 4 and chirp 4, except S1 and S2 at N_r = 4 and
 # chirp 2, one pass type per bounded task. Whole passes end by cycle 60 (A),
 # 40 (S1, S2), 30 (B, C) and 24 (D, S3), and each depth reaches past that.
-# pass_s1_wide keeps S1 at N_r = 8 for its two transposing groups.
+# pass_s1_wide keeps S1 at N_r = 8 for its two transposing groups, and
+# cover_cs runs at the S1 and S2 size.
 [tasks]
 pass_a
 pass_b
@@ -34,13 +35,13 @@ pass_s2: depth 41
 pass_s3: mode bmc
 pass_s3: depth 26
 idle_rd: mode prove
-idle_rd: depth 4
+idle_rd: depth 12
 idle_cs: mode prove
-idle_cs: depth 4
+idle_cs: depth 12
 cover_rd: mode cover
 cover_rd: depth 64
 cover_cs: mode cover
-cover_cs: depth 64
+cover_cs: depth 44
 
 [engines]
 pass_a: abc bmc3
@@ -68,7 +69,7 @@ pass_s3: read_slang -D SYNTHESIS --top ct_formal -G BUILD=1 -G PASS=10 lip_pkg.s
 idle_rd: read_slang -D SYNTHESIS --top ct_formal -G BUILD=0 -G PASS=0 -G IDLE_PROOF=1 lip_pkg.sv lip_stream_if.sv lip_rd_if.sv lip_wr_if.sv lip_pass_if.sv lip_raw_if.sv lip_evt_if.sv lip_ram_pkg.sv lip_ram_sp.sv lip_ram_1r1w.sv lip_fifo.sv lip_i2f.sv lip_ct_rd.sv lip_ct_emit.sv lip_ct_wcb.sv lip_ct_wr.sv lip_ct.sv ct_formal.sv
 idle_cs: read_slang -D SYNTHESIS --top ct_formal -G BUILD=1 -G PASS=0 -G IDLE_PROOF=1 lip_pkg.sv lip_stream_if.sv lip_rd_if.sv lip_wr_if.sv lip_pass_if.sv lip_raw_if.sv lip_evt_if.sv lip_ram_pkg.sv lip_ram_sp.sv lip_ram_1r1w.sv lip_fifo.sv lip_i2f.sv lip_ct_rd.sv lip_ct_emit.sv lip_ct_wcb.sv lip_ct_wr.sv lip_ct.sv ct_formal.sv
 cover_rd: read_slang -D SYNTHESIS --top ct_formal -G BUILD=0 -G PASS=0 lip_pkg.sv lip_stream_if.sv lip_rd_if.sv lip_wr_if.sv lip_pass_if.sv lip_raw_if.sv lip_evt_if.sv lip_ram_pkg.sv lip_ram_sp.sv lip_ram_1r1w.sv lip_fifo.sv lip_i2f.sv lip_ct_rd.sv lip_ct_emit.sv lip_ct_wcb.sv lip_ct_wr.sv lip_ct.sv ct_formal.sv
-cover_cs: read_slang -D SYNTHESIS --top ct_formal -G BUILD=1 -G PASS=0 lip_pkg.sv lip_stream_if.sv lip_rd_if.sv lip_wr_if.sv lip_pass_if.sv lip_raw_if.sv lip_evt_if.sv lip_ram_pkg.sv lip_ram_sp.sv lip_ram_1r1w.sv lip_fifo.sv lip_i2f.sv lip_ct_rd.sv lip_ct_emit.sv lip_ct_wcb.sv lip_ct_wr.sv lip_ct.sv ct_formal.sv
+cover_cs: read_slang -D SYNTHESIS --top ct_formal -G BUILD=1 -G PASS=0 -G LOG2_NR=2 -G CHIRP=2 lip_pkg.sv lip_stream_if.sv lip_rd_if.sv lip_wr_if.sv lip_pass_if.sv lip_raw_if.sv lip_evt_if.sv lip_ram_pkg.sv lip_ram_sp.sv lip_ram_1r1w.sv lip_fifo.sv lip_i2f.sv lip_ct_rd.sv lip_ct_emit.sv lip_ct_wcb.sv lip_ct_wr.sv lip_ct.sv ct_formal.sv
 prep -top ct_formal
 memory_map
 zinit -all
