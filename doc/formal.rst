@@ -20,8 +20,10 @@ target fails if any proof fails, stays undecided, or runs past
 Results
 -------
 
-Measured with ``make -j3 formal`` on a shared machine. The ten proofs took
-425 s of CPU time in all, and 11 minutes of wall time.
+The queue rows were measured with ``make -j3 formal`` on a shared machine.
+The corner-turn rows come from ``make formal-ct`` and ``make formal-ct-cs``
+run side by side on the same machine, with a load average near 30 on its 8
+cores. The ten corner-turn proofs took 493 s of CPU time in all.
 
 .. list-table::
    :header-rows: 1
@@ -44,35 +46,47 @@ Measured with ``make -j3 formal`` on a shared machine. The ten proofs took
      - 1 s
    * - ``ct_pass_a``
      - ``lip_ct`` RD build, pass A
-     - bounded, depth 40
-     - 73 s
+     - bounded, depth 61
+     - 155 s
    * - ``ct_pass_b``
      - ``lip_ct`` RD build, pass B
      - bounded, depth 32
-     - 65 s
+     - 58 s
    * - ``ct_pass_c``
      - ``lip_ct`` RD build, pass C
      - bounded, depth 32
-     - 63 s
+     - 62 s
    * - ``ct_pass_d``
      - ``lip_ct`` RD build, pass D
      - bounded, depth 26
-     - 10 s
+     - 14 s
+   * - ``ct_idle_rd``
+     - ``lip_ct`` RD build, read side of the idle rule, any pass
+     - unbounded
+     - 9 s
    * - ``ct_pass_s1``
-     - ``lip_ct`` CS build, pass S1
+     - ``lip_ct`` CS build, pass S1 at N_r = 4
+     - bounded, depth 41
+     - 119 s
+   * - ``ct_pass_s1_wide``
+     - ``lip_ct`` CS build, pass S1 at N_r = 8
      - bounded, depth 36
-     - 52 s
+     - 28 s
    * - ``ct_pass_s2``
-     - ``lip_ct`` CS build, pass S2
-     - bounded, depth 36
-     - 73 s
+     - ``lip_ct`` CS build, pass S2 at N_r = 4
+     - bounded, depth 41
+     - 27 s
    * - ``ct_pass_s3``
      - ``lip_ct`` CS build, pass S3
      - bounded, depth 26
-     - 15 s
+     - 13 s
+   * - ``ct_idle_cs``
+     - ``lip_ct`` CS build, read side of the idle rule, any pass
+     - unbounded
+     - 8 s
 
-The queue proofs use PDR (``abc pdr``) and the corner-turn proofs use
-``abc bmc3``.
+The queue proofs use PDR (``abc pdr``), the bounded corner-turn proofs
+``abc bmc3``, and the two idle proofs k-induction with yices.
 
 Corner turn
 -----------
@@ -172,18 +186,20 @@ check above is reached, the end-of-pass and idle checks included.
      - 36, short of the end
 
 With a free environment the cost of each BMC step climbs steeply once the
-writes of a pass begin. At N_r = 8, S1 and S2 end at cycles 50 and 54, and
-on the shared machine S1 took 134 s of CPU time to reach cycle 39 and S2
-112 s to reach cycle 48, each further step costing more. At N_r = 4 both end
+writes of a pass begin. At N_r = 8, S1 and S2 end at cycles 50 and 54. On
+the shared machine S1 took 134 s of CPU time to reach cycle 39, and S2,
+even with the write side of the idle check left out, 112 s to reach cycle
+48, each further step costing more than the last. At N_r = 4 both end
 by cycle 40. S1 at N_r = 4 has a single group of its transposing mode, so
 the WCB never refills a word there. ``pass_s1_wide`` therefore keeps S1 at
 N_r = 8, where the second group refills the words of the first, bounded at
 36 cycles as before. Its write, refill and ordering checks hold over those
 cycles, but its end-of-pass check is not reached.
 
-We also tried PDR (``abc pdr``) on the whole property set. On pass A it
-proved the write-pass and read-after-write checks after about 8 minutes and
-left the rest open, so only the read side of the idle rule is unbounded.
+We also tried PDR (``abc pdr``) on the whole property set of pass A. Within
+about 8 minutes it proved the write-pass and read-after-write checks and
+left the others open when it was stopped, so only the read side of the
+idle rule is unbounded.
 
 Deliberate test bugs
 ^^^^^^^^^^^^^^^^^^^^
