@@ -302,6 +302,7 @@ module lip_ct_chk
     a_write_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid && aw_ready && pass_q inside {PASS_B, PASS_C} |-> read_done[aw_block]);
+
     // Any read that lands in the work or aux area, in whichever pass
     logic [BLOCK_W-1:0] ar_aux_unit;
     logic [BLOCK_W-1:0] ar_aux_last;
