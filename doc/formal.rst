@@ -150,10 +150,10 @@ Depths
 
 The cover tasks (``sby ct.sby cover_rd`` and ``cover_cs``, outside
 ``make formal``, 170 s and 109 s of CPU time on the final harness) find
-the shortest complete pass of each kind. A pass whose
-P0 is not a multiple of 4 reads one more status beat (and in S1 one more
-block per cell pair) and ends one cycle later, which we took from a simulation of the
-harness with every handshake ready. Every bounded task reaches past the
+the shortest complete pass of each kind. A pass whose P0 is not a multiple
+of 4 reads one more status beat (and in S1 one more block per cell pair)
+and ends one cycle later, which we took from a simulation of the harness
+with every handshake ready. Every bounded task reaches past the
 later of the two ends, so every check above is reached, the end-of-pass and
 idle checks included.
 
