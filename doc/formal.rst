@@ -4,12 +4,13 @@ Formal proofs
 We prove with SymbiYosys the properties that simulation is most likely to
 miss: that the corner turn writes every block exactly once per pass and never
 reads a block while its write is open, and that the FIFO and the skid buffer
-never lose, repeat or reorder an entry. Each proof runs on a small harness
-in ``dv/formal`` that drives the unit from free inputs and checks immediate
-assertions, because SymbiYosys takes only those. The same properties are
-written again as concurrent assertions in the bound checkers
-(``lip_ct_chk``, ``lip_fifo_chk`` and ``lip_skid_chk``), so Verilator checks
-them in every unit and top-level test.
+never lose, repeat or reorder an entry. The job queue of ``lip_seq`` and the
+routing and ordering of ``lip_axi`` are checked too. Each proof runs on a
+small harness in ``dv/formal`` that drives the unit from free inputs and
+checks immediate assertions, because SymbiYosys takes only those. The same
+properties are written again as concurrent assertions in the bound checkers
+(``lip_ct_chk``, ``lip_fifo_chk``, ``lip_skid_chk``, ``lip_seq_chk`` and
+``lip_axi_chk``), so Verilator checks them in every unit and top-level test.
 
 ``make formal`` runs every proof and prints one line per proof with its
 result, its kind and the CPU time it took, then ``N passed, N failed``. The
@@ -156,6 +157,124 @@ In simulation ``lip_fifo_chk`` and ``lip_skid_chk`` keep a copy of every
 entry pushed and check each popped entry against the oldest one, which is
 the same property for all entries at once. ``lip_fifo_chk`` also checks the
 two-cycle bound on the head of the RAM kind.
+
+Job queue
+---------
+
+The sequencer harness runs ``lip_seq`` with all eight queue slots and both
+channels, so a full queue can hold jobs of either channel in any mix. Jobs
+are 256 by 256 samples (``LOG2_N`` = 8). Firmware requests (SUBMIT, UPDATE,
+ABORT of either channel, RESUME, STEP and release writes), unit ``busy``,
+ingest progress and the error and status events are free in every cycle,
+within the rules the interface gives them:
+
+- a unit raises ``busy`` only in the cycle after ``start``;
+- the staging bank does not change in the cycle before a SUBMIT;
+- completion records are read as soon as they are shown.
+
+Only the staging fields that steer the queue are free: channel, mode, hold,
+P0, AZ_START and a 2-bit tag. The others hold one valid job, because they
+only decide whether SUBMIT accepts, and RELEASED and QUEUE_FULL still reject.
+P0 is kept below 16, and release values and ingest counts below 512, which
+keeps RELEASED rejections and the raw-pass wait reachable. The modular
+compares at larger counts are left to the unit test.
+
+Two jobs are watched, the one with tag 1 and a later one with tag 2. Every
+other job carries tag 0 or 3. The design never reads a tag, so this loses
+nothing. The harness asserts:
+
+- every job that leaves the queue adds exactly one completion record, as
+  seen from QUEUE_COUNT and DONE_COUNT;
+- a watched job's record is read once, with its own slot and channel, and
+  only after the job was accepted;
+- a watched job's passes start in program order (R, A, W, B, C, D), in its
+  own slot, and never after a stop or an ABORT of its channel;
+- the second watched job starts only after the first has started, or was
+  removed by ABORT or stopped by an error response, whatever their channels;
+- a record is clean only after the last pass, ABORTED only after an ABORT of
+  the job's own channel, and READ_ERR or WRITE_ERR only after an error while
+  the job was active. A job never activated always ends ABORTED, and so does
+  a job whose channel is aborted before its last pass started, unless an
+  error had already stopped it;
+- once every unit is idle and a job waits, the next pass starts within 4
+  cycles, unless STEP, a hold, or a raw pass whose segment ingest has not
+  finished holds it.
+
+The pass bound counts from the first cycle in which every ``busy`` is low.
+The sequencer sees ``busy`` a cycle later, ends the pass in the next and
+starts the following pass one cycle after that. A job's end and the start of
+the next job take one cycle more.
+
+Records are overwritten when more than eight are waiting, and this can happen
+even when firmware reads every record at once. With eight jobs queued, a
+SUBMIT in the cycle the active job ends gets the freed slot, and an ABORT of
+both channels in the same cycle then ends nine jobs at once. The record of
+the job that ended normally is the oldest and is lost. The harness allows
+exactly that loss, and the watched job's own record is then not required.
+
+The proof is bounded. PDR proved only the two queue-size bounds within 15
+minutes, and the depth is set by the CI budget (see the results table).
+
+Memory port
+-----------
+
+The memory port harness runs ``lip_axi`` with an order queue, write trackers
+and read tracker of two bursts each, and the ingest limit at two bursts, the
+smallest sizes at which a queue fills behind a stalled channel. The five
+write sources, the corner-turn reader and the memory are free in every
+cycle. Burst lengths are free, 1 to 256 beats. The memory keeps only the
+AXI4 rules: a B only for an ID with a burst whose AW and last W beat are
+both in (W may come ahead of its AW), and R beats with ID 0 in AR order, with
+``rlast`` on the last beat of each burst. ``lip_axi`` never looks at data or
+addresses, so each source's W data is one bit, its strobe one bit, and each
+address two bits.
+
+The ``axi_route`` proof is unbounded (PDR). It asserts:
+
+- AWs leave in the order they were accepted, with the issuer's ID, address
+  and length, and ARs likewise with ID 0;
+- at most one AW is accepted per cycle, a source is given W beats only while
+  one of its bursts is open, and no source has more than two beats in flight
+  or a beat out before it was handed over;
+- every B reaches, in the next cycle, exactly the source that its ID names,
+  with its response, and every R beat reaches the reader in the next cycle
+  with its data, ``rlast`` and response;
+- ``bready`` and ``rready`` are high outside reset, and no AW or AR is
+  accepted while QUIESCE is set.
+
+The ``axi_order`` proof is bounded and asserts the rest:
+
+- W bursts leave in AW order, each with ``awlen`` + 1 beats and ``wlast`` on
+  the last one;
+- a W beat that the solver marks as it is handed over leaves as the next
+  beat of its source, with data and strobe unchanged;
+- ``idle`` is high only when no request, beat or response is owed;
+- with QUIESCE set, every ready high, every source offering W beats and the
+  memory returning owed B and R beats at once, a transfer takes place on
+  ``m_axi`` at least every fourth cycle until ``idle``.
+
+The last rule bounds QUIESCE. Once the environment answers, QUIESCED is
+reached within 4 × (T + 1) cycles, where T counts the AWs, W beats, ARs, B
+responses and R beats still owed. PDR proves the first group within seconds
+but did not close the W order, idle and QUIESCE rules within 15 minutes,
+because they need invariants that tie the reference queues to the order
+queue and the skid buffer.
+
+Planted faults
+--------------
+
+Each new proof was run once against a copy of the RTL with one deliberate
+test bug, with ``dv/formal/mutant.sh``. The bugs are never part of the
+product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - File
+     - Old text
+     - New text
+     - Result
 
 Not covered
 -----------

@@ -3,6 +3,7 @@ bind lip_axi lip_axi_chk u_axi_chk (
     .clk(clk),
     .rst_n(rst_n),
     .quiesce(quiesce),
+    .idle(idle),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
     .m_axi_awid(m_axi_awid),
@@ -26,6 +27,7 @@ bind lip_axi lip_axi_chk u_axi_chk (
     .m_axi_rready(m_axi_rready),
     .m_axi_rid(m_axi_rid),
     .m_axi_rresp(m_axi_rresp),
+    .m_axi_rdata(m_axi_rdata),
     .m_axi_rlast(m_axi_rlast),
     .src_aw_valid(src_aw_valid),
     .src_aw_ready({
@@ -36,11 +38,22 @@ bind lip_axi lip_axi_chk u_axi_chk (
     .src_w_ready({
       wr_dce.w_ready, wr_out.w_ready, wr_ct.w_ready, wr_ingest1.w_ready, wr_ingest0.w_ready
     }),
+    .src_w_valid(src_w_valid),
+    .src_w_data(src_w_data),
+    .src_w_strb(src_w_strb),
     .src_w_last(src_w_last),
+    .src_b_valid({
+      wr_dce.b_valid, wr_out.b_valid, wr_ct.b_valid, wr_ingest1.b_valid, wr_ingest0.b_valid
+    }),
+    .src_b_resp(src_b_resp),
     .src_ar_valid(rd_ct.ar_valid),
     .src_ar_ready(rd_ct.ar_ready),
     .src_ar_addr(rd_ct.ar_addr),
     .src_ar_len(rd_ct.ar_len),
+    .src_r_valid(rd_ct.r_valid),
+    .src_r_data(rd_ct.r_data),
+    .src_r_last(rd_ct.r_last),
+    .src_r_resp(rd_ct.r_resp),
     .w_take(u_wdata.take),
     .w_take_last(u_wdata.beat_last),
     .w_take_src(u_wdata.order_head.src),

@@ -6,6 +6,7 @@ module lip_axi_chk
     input logic clk,
     input logic rst_n,
     input logic quiesce,
+    input logic idle,
 
     // Master port
     input logic     m_axi_awvalid,
@@ -31,6 +32,7 @@ module lip_axi_chk
     input logic     m_axi_rready,
     input axi_id_t  m_axi_rid,
     input resp_t    m_axi_rresp,
+    input beat_t    m_axi_rdata,
     input logic     m_axi_rlast,
 
     // Sources
@@ -38,12 +40,21 @@ module lip_axi_chk
     input logic     [WR_SRC_COUNT-1:0] src_aw_ready,
     input addr_t    [WR_SRC_COUNT-1:0] src_aw_addr,
     input axi_len_t [WR_SRC_COUNT-1:0] src_aw_len,
+    input logic     [WR_SRC_COUNT-1:0] src_w_valid,
     input logic     [WR_SRC_COUNT-1:0] src_w_ready,
+    input beat_t    [WR_SRC_COUNT-1:0] src_w_data,
+    input strb_t    [WR_SRC_COUNT-1:0] src_w_strb,
     input logic     [WR_SRC_COUNT-1:0] src_w_last,
+    input logic     [WR_SRC_COUNT-1:0] src_b_valid,
+    input resp_t                       src_b_resp,
     input logic                        src_ar_valid,
     input logic                        src_ar_ready,
     input addr_t                       src_ar_addr,
     input axi_len_t                    src_ar_len,
+    input logic                        src_r_valid,
+    input beat_t                       src_r_data,
+    input logic                        src_r_last,
+    input resp_t                       src_r_resp,
 
     // Write data order
     input logic    w_take,
@@ -59,6 +70,8 @@ module lip_axi_chk
     input logic                         rd_quiet,
     input logic                         rd_head_valid
 );
+
+  import lip_axi_pkg::source_id;
 
   function automatic logic crosses_page(addr_t addr, axi_len_t len);
     addr_t last_byte;
@@ -218,6 +231,199 @@ module lip_axi_chk
   a_rd_head :
   assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> rd_head_valid)
   else $error("%m: read tracker head missing");
+
+
+  // Reference queues of accepted requests, beats handed over and responses
+  // owed, the same model as the formal harness without its size limits
+  typedef struct packed {
+    wr_src_t  src;
+    addr_t    addr;
+    axi_len_t len;
+  } aw_ref_t;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+  } beat_ref_t;
+
+  localparam int QUIET_BOUND = 3;
+
+  aw_ref_t aw_sent[$];
+  aw_ref_t w_bursts[$];
+  beat_ref_t beats[WR_SRC_COUNT][$];
+  addr_t ar_addr_sent[$];
+  axi_len_t ar_len_sent[$];
+  axi_id_t aw_waiting[$];
+  int unsigned early_w;
+  int unsigned b_owed[WR_SRC_COUNT];
+  int unsigned r_owed;
+  int unsigned w_beat;
+
+  logic aw_match;
+  logic ar_match;
+  logic w_match;
+  logic w_known;
+  logic [WR_SRC_COUNT-1:0] src_w_known;
+  logic idle_clean;
+  logic b_any_owed;
+  logic answered;
+  logic [3:0] quiet;
+
+  always_comb begin
+    aw_match = aw_sent.size() != 0 && m_axi_awid == source_id(aw_sent[0].src) &&
+        m_axi_awaddr == aw_sent[0].addr && m_axi_awlen == aw_sent[0].len;
+    ar_match = ar_addr_sent.size() != 0 && m_axi_arid == ID_RD_CT &&
+        m_axi_araddr == ar_addr_sent[0] && m_axi_arlen == ar_len_sent[0];
+    w_known = w_bursts.size() != 0;
+    w_match = w_known && beats[w_bursts[0].src].size() != 0 &&
+        m_axi_wdata == beats[w_bursts[0].src][0].data &&
+        m_axi_wstrb == beats[w_bursts[0].src][0].strb &&
+        m_axi_wlast == (w_beat == int'(w_bursts[0].len));
+    for (int s = 0; s < WR_SRC_COUNT; s++) begin
+      src_w_known[s] = 1'b0;
+      foreach (w_bursts[i]) if (w_bursts[i].src == wr_src_t'(s)) src_w_known[s] = 1'b1;
+    end
+    b_any_owed = 1'b0;
+    for (int s = 0; s < WR_SRC_COUNT; s++) if (b_owed[s] != 0) b_any_owed = 1'b1;
+    idle_clean = aw_sent.size() == 0 && w_bursts.size() == 0 && ar_addr_sent.size() == 0 &&
+        !b_any_owed && r_owed == 0;
+    for (int s = 0; s < WR_SRC_COUNT; s++) if (beats[s].size() != 0) idle_clean = 1'b0;
+    answered = quiesce && m_axi_awready && m_axi_wready && m_axi_arready && (src_w_valid == '1) &&
+        (m_axi_bvalid || !b_any_owed) && (m_axi_rvalid || r_owed == 0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_sent.delete();
+      w_bursts.delete();
+      for (int s = 0; s < WR_SRC_COUNT; s++) beats[s].delete();
+      ar_addr_sent.delete();
+      ar_len_sent.delete();
+      aw_waiting.delete();
+      early_w <= 0;
+      for (int s = 0; s < WR_SRC_COUNT; s++) b_owed[s] <= 0;
+      r_owed <= 0;
+      w_beat <= 0;
+      quiet <= '0;
+    end else begin
+      // Source side
+      for (int s = 0; s < WR_SRC_COUNT; s++) begin
+        if (src_aw_valid[s] && src_aw_ready[s]) begin
+          aw_sent.push_back('{src: wr_src_t'(s), addr: src_aw_addr[s], len: src_aw_len[s]});
+          w_bursts.push_back('{src: wr_src_t'(s), addr: src_aw_addr[s], len: src_aw_len[s]});
+        end
+        if (src_w_valid[s] && src_w_ready[s])
+          beats[s].push_back('{data: src_w_data[s], strb: src_w_strb[s]});
+      end
+      if (src_ar_valid && src_ar_ready) begin
+        ar_addr_sent.push_back(src_ar_addr);
+        ar_len_sent.push_back(src_ar_len);
+      end
+
+      // Memory side, W bursts belonging to AWs in order
+      if (m_axi_awvalid && m_axi_awready && aw_sent.size() != 0) void'(aw_sent.pop_front());
+      if (m_axi_arvalid && m_axi_arready && ar_addr_sent.size() != 0) begin
+        void'(ar_addr_sent.pop_front());
+        void'(ar_len_sent.pop_front());
+      end
+      r_owed <= r_owed + int'(m_axi_arvalid && m_axi_arready) -
+          int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && r_owed != 0);
+      if (m_axi_wvalid && m_axi_wready && w_known) begin
+        if (beats[w_bursts[0].src].size() != 0) void'(beats[w_bursts[0].src].pop_front());
+        if (m_axi_wlast) begin
+          void'(w_bursts.pop_front());
+          w_beat <= 0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      begin
+        int unsigned early;
+        int unsigned owed[WR_SRC_COUNT];
+        axi_id_t id;
+        early = early_w;
+        owed = b_owed;
+        if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
+          if (aw_waiting.size() != 0) begin
+            id = aw_waiting.pop_front();
+            if (id < axi_id_t'(WR_SRC_COUNT)) owed[id]++;
+          end else begin
+            early++;
+          end
+        end
+        if (m_axi_awvalid && m_axi_awready) begin
+          if (early != 0) begin
+            early--;
+            if (m_axi_awid < axi_id_t'(WR_SRC_COUNT)) owed[m_axi_awid]++;
+          end else begin
+            aw_waiting.push_back(m_axi_awid);
+          end
+        end
+        if (m_axi_bvalid && m_axi_bready && m_axi_bid < axi_id_t'(WR_SRC_COUNT) &&
+            owed[m_axi_bid] != 0)
+          owed[m_axi_bid]--;
+        early_w <= early;
+        b_owed <= owed;
+      end
+
+      if (!answered || idle || (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+          (m_axi_arvalid && m_axi_arready) || m_axi_bvalid || m_axi_rvalid)
+        quiet <= '0;
+      else if (quiet != 4'hf) quiet <= quiet + 4'd1;
+    end
+  end
+
+  // AW and AR leave in acceptance order with the issuer's ID
+  a_aw_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> aw_match)
+  else $error("%m: AW is not the oldest accepted request");
+
+  a_ar_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> ar_match)
+  else $error("%m: AR is not the oldest accepted read");
+
+  // W bursts leave in AW order, each beat the oldest one of its source
+  a_w_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_match)
+  else $error("%m: W beat out of AW order or not from its source");
+
+  for (genvar s = 0; s < WR_SRC_COUNT; s++) begin : g_w_owed
+    a_w_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) src_w_ready[s] |-> src_w_known[s])
+    else $error("%m: W beat taken from source %0d with no burst accepted", s);
+  end
+
+  // B and R reach their issuer in the next cycle
+  for (genvar s = 0; s < WR_SRC_COUNT; s++) begin : g_b_route
+    a_b_route :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 src_b_valid[s] ==
+        ($past(m_axi_bvalid) && $past(m_axi_bid) == source_id(wr_src_t'(s))))
+    else $error("%m: B for source %0d misrouted", s);
+
+    a_b_resp :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid &&
+        m_axi_bid == source_id(wr_src_t'(s)) |=> src_b_resp == $past(m_axi_bresp))
+    else $error("%m: B response of source %0d changed", s);
+  end
+
+  a_r_route :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 src_r_valid == $past(m_axi_rvalid))
+  else $error("%m: R beat lost or repeated");
+
+  a_r_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |=>
+      src_r_data == $past(m_axi_rdata) && src_r_last == $past(m_axi_rlast) &&
+      src_r_resp == $past(m_axi_rresp))
+  else $error("%m: R beat changed on its way to the reader");
+
+  // Idle only with nothing owed, and progress under QUIESCE
+  a_idle_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> idle_clean)
+  else $error("%m: idle with a request, beat or response still owed");
+
+  a_quiesce_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet <= 4'(QUIET_BOUND))
+  else $error("%m: no transfer for %0d cycles under QUIESCE", quiet);
 
 endmodule
 `endif

@@ -1,7 +1,9 @@
 // Sequencer invariants, bound into lip_seq
 module lip_seq_chk
   import lip_pkg::*;
-(
+#(
+    parameter int BUILD = BUILD_RD
+) (
     input logic clk,
     input logic rst_n,
     input logic start,
@@ -15,8 +17,40 @@ module lip_seq_chk
     input logic [3:0] rec_write_count,
     input logic [31:0] accept_distance,
     input logic rec_valid,
-    input logic [3:0] rec_count
+    input logic [3:0] rec_count,
+
+    // Job bookkeeping
+    input slot_t alloc_slot,
+    input logic [15:0] stage_tag,
+    input logic stage_channel,
+    input logic [1:0] abort,
+    input logic step,
+    input logic axi_err,
+    input pass_ctl_t ctl,
+    input slot_t active_slot,
+    input job_record_t [QUEUE_DEPTH-1:0] rec_write,
+    input logic [1:0] done_valid,
+    input logic [1:0][31:0] done_count
 );
+
+  localparam pass_t FIRST_PASS = (BUILD == BUILD_CS) ? PASS_T : PASS_R;
+  localparam pass_t LAST_PASS = (BUILD == BUILD_CS) ? PASS_S3 : PASS_D;
+  localparam int GAP_BOUND = 4;
+
+  function automatic pass_t program_next(pass_t current);
+    unique case (current)
+      PASS_NONE: return FIRST_PASS;
+      PASS_R:  return PASS_A;
+      PASS_A:  return PASS_W;
+      PASS_W:  return PASS_B;
+      PASS_B:  return PASS_C;
+      PASS_C:  return PASS_D;
+      PASS_T:  return PASS_S1;
+      PASS_S1: return PASS_S2;
+      PASS_S2: return PASS_S3;
+      default: return PASS_NONE;
+    endcase
+  endfunction
 
   logic seen_idle;
   logic [4:0] jobs;
@@ -67,9 +101,177 @@ module lip_seq_chk
   record_valid_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid == (rec_count != 4'd0));
 
+
+  // Every queued job, as seen at the request and pass control ports
+  typedef struct packed {
+    logic live;
+    logic [15:0] tag;
+    logic channel;
+    logic [31:0] order;
+    logic activated;
+    logic started;
+    pass_t last_pass;
+    logic abort_seen;
+    logic abort_early;
+    logic err_seen;
+    logic stopped;
+  } job_model_t;
+
+  job_model_t model[QUEUE_DEPTH];
+  job_model_t model_d[QUEUE_DEPTH];
+  logic [31:0] order_next;
+  logic axi_err_q;
+  logic accept_free;
+  logic records_ok;
+  logic start_ok;
+  logic order_ok;
+  logic [4:0] live_count;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) model_d[i] = model[i];
+    accept_free = 1'b1;
+    records_ok = 1'b1;
+    start_ok = 1'b1;
+    order_ok = 1'b1;
+
+    // SUBMIT acts before ABORT within a cycle
+    if (accept) begin
+      accept_free = !model[alloc_slot].live;
+      model_d[alloc_slot] = '0;
+      model_d[alloc_slot].live = 1'b1;
+      model_d[alloc_slot].tag = stage_tag;
+      model_d[alloc_slot].channel = stage_channel;
+      model_d[alloc_slot].order = order_next;
+    end
+
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (model_d[i].live && active && active_slot == slot_t'(i)) begin
+        model_d[i].activated = 1'b1;
+        if (axi_err_q) model_d[i].err_seen = 1'b1;
+        if (stop) model_d[i].stopped = 1'b1;
+      end
+    end
+
+    // Pass starts in program order and in submission order
+    if (start) begin
+      job_model_t current;
+      current = model_d[ctl.slot];
+      start_ok = current.live && ctl.prm.tag == current.tag &&
+          ctl.pass == program_next(current.last_pass) && !current.abort_seen && !current.stopped;
+      if (!current.started) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if (model_d[j].live && model_d[j].order < current.order &&
+              !(model_d[j].started || model_d[j].abort_seen || model_d[j].err_seen))
+            order_ok = 1'b0;
+        end
+      end
+      model_d[ctl.slot].started = 1'b1;
+      model_d[ctl.slot].last_pass = ctl.pass;
+    end
+
+    // One record per job that leaves, with a status its history allows
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (k < int'(rec_write_count)) begin
+        job_record_t record;
+        job_model_t owner;
+        logic clean;
+        record = rec_write[k];
+        owner = model_d[record.slot];
+        clean = !record.status.aborted && !record.status.read_err && !record.status.write_err;
+        if (!owner.live || record.tag != owner.tag || record.channel != owner.channel)
+          records_ok = 1'b0;
+        if (clean && owner.last_pass != LAST_PASS) records_ok = 1'b0;
+        if (record.status.aborted && !owner.abort_seen && !abort[owner.channel])
+          records_ok = 1'b0;
+        if (owner.abort_early && !record.status.aborted) records_ok = 1'b0;
+        if ((record.status.read_err || record.status.write_err) && !owner.err_seen)
+          records_ok = 1'b0;
+        if (!owner.activated && !record.status.aborted) records_ok = 1'b0;
+        model_d[record.slot].live = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) model[i] <= '0;
+      order_next <= '0;
+      axi_err_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        model[i] <= model_d[i];
+        if (model_d[i].live && abort[model_d[i].channel]) begin
+          model[i].abort_seen <= 1'b1;
+          if (model_d[i].last_pass != LAST_PASS && !model_d[i].err_seen && !model_d[i].stopped)
+            model[i].abort_early <= 1'b1;
+        end
+      end
+      if (accept) order_next <= order_next + 32'd1;
+      axi_err_q <= axi_err;
+    end
+  end
+
+  always_comb begin
+    live_count = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) live_count = live_count + 5'(model[i].live);
+  end
+
+  // Pass progress. The gap counts cycles in which a job waits, every unit is
+  // idle and nothing holds the sequencer.
+  logic [3:0] gap;
+  logic raw_wait;
+  logic raw_wait_q;
+  logic step_q;
+  logic [31:0] seg_last;
+
+  assign seg_last = ctl.prm.p0 + (32'd1 << ctl.prm.log2_np) - 32'd1;
+  assign raw_wait = ctl.pass == FIRST_PASS && !(done_valid[ctl.prm.channel] &&
+      (done_count[ctl.prm.channel] - seg_last < 32'h8000_0000));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap <= '0;
+      raw_wait_q <= 1'b0;
+      step_q <= 1'b0;
+    end else begin
+      raw_wait_q <= raw_wait;
+      step_q <= step;
+      if (start || stop || raw_wait || raw_wait_q || step || step_q || held ||
+          queue_count == 4'd0 || busy != '0)
+        gap <= '0;
+      else if (gap != 4'hf) gap <= gap + 4'd1;
+    end
+  end
+
+  slot_free_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> accept_free)
+  else $error("%m: slot %0d reused before its job's record", alloc_slot);
+
+  queue_count_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(queue_count) == live_count)
+  else $error("%m: %0d jobs queued, %0d expected", queue_count, live_count);
+
+  record_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n) records_ok)
+  else $error("%m: record without its job, twice, or with a status its job cannot have");
+
+  pass_in_program_order :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> start_ok)
+  else $error("%m: pass %0d of slot %0d out of program order", ctl.pass, ctl.slot);
+
+  job_in_submission_order :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> order_ok)
+  else $error("%m: slot %0d started ahead of an older job", ctl.slot);
+
+  next_pass_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) gap <= 4'(GAP_BOUND))
+  else $error("%m: no pass start %0d cycles after the last one ended", gap);
+
 endmodule
 
-bind lip_seq lip_seq_chk u_seq_chk (
+bind lip_seq lip_seq_chk #(
+    .BUILD(BUILD)
+) u_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
     .start(ctl.start),
@@ -83,5 +285,16 @@ bind lip_seq lip_seq_chk u_seq_chk (
     .rec_write_count(rec_write_count),
     .accept_distance(job.stage.p0 - release_pt[job.stage.channel]),
     .rec_valid(job.rec_valid),
-    .rec_count(job.rec_count)
+    .rec_count(job.rec_count),
+    .alloc_slot(alloc_slot),
+    .stage_tag(job.stage.tag),
+    .stage_channel(job.stage.channel),
+    .abort(job.abort),
+    .step(job.step),
+    .axi_err(evt.axi_err),
+    .ctl(ctl),
+    .active_slot(job.active_slot),
+    .rec_write(rec_write),
+    .done_valid(ingest.done_valid),
+    .done_count(ingest.done_count)
 );
