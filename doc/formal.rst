@@ -212,8 +212,9 @@ both channels in the same cycle then ends nine jobs at once. The record of
 the job that ended normally is the oldest and is lost. The harness allows
 exactly that loss, and the watched job's own record is then not required.
 
-The proof is bounded. PDR proved only the two queue-size bounds within 15
-minutes, and the depth is set by the CI budget (see the results table).
+The proof is bounded at 12 cycles, the depth that fits the CI budget. A PDR
+run stopped after two minutes had proved only the two queue-size bounds, and
+a longer unbounded run was not tried.
 
 Memory port
 -----------
@@ -255,10 +256,11 @@ The ``axi_order`` proof is bounded and asserts the rest:
 
 The last rule bounds QUIESCE. Once the environment answers, QUIESCED is
 reached within 4 × (T + 1) cycles, where T counts the AWs, W beats, ARs, B
-responses and R beats still owed. PDR proves the first group within seconds
-but did not close the W order, idle and QUIESCE rules within 15 minutes,
-because they need invariants that tie the reference queues to the order
-queue and the skid buffer.
+responses and R beats still owed. PDR proves the first group within seconds.
+On the W order, idle and QUIESCE rules it had not converged after ten
+minutes, because they need invariants that tie the reference queues to the
+order queue and the skid buffer. The harness already asserts where the
+marked beat sits in the skid buffer, which was not enough.
 
 Planted faults
 --------------
@@ -279,7 +281,16 @@ product.
 Not covered
 -----------
 
-The eight-job queue of ``lip_seq`` (loss, duplication, order per channel and
-abort) and the read-response routing and write ordering of ``lip_axi`` have
-no formal proof yet. They rely on their unit and top-level tests and on the
-concurrent assertions already in their checkers.
+The queue proof is bounded at 12 cycles. That reaches a full queue with
+jobs of both channels, ABORT of either channel with queued and active jobs,
+and error stops, but no job gets past its second pass. The order of the later
+passes, holds, RESUME and UPDATE at a pass start therefore rest on the unit
+test and on ``lip_seq_chk``, which checks the same rules in every simulation.
+Only the RD build is proved. The CS program differs only in the pass list.
+
+The memory port proofs use queues of two bursts, where the product has 16 AW
+orders, 128 write and 256 read trackers on RAM and 256 ingest bursts. The W
+order, idle and QUIESCE rules are bounded at 10 cycles, which covers two
+sources with short bursts in any interleaving and W ahead of AW, but not
+long bursts or full trackers. The error event (``axi_err`` and its address)
+and a reset in mid-traffic are not part of either harness.

@@ -217,11 +217,12 @@ module lip_seq_chk
   end
 
   // Pass progress. The gap counts cycles in which a job waits, every unit is
-  // idle and nothing holds the sequencer.
+  // idle and nothing holds the sequencer or removes jobs.
   logic [3:0] gap;
   logic raw_wait;
   logic raw_wait_q;
   logic step_q;
+  logic [1:0] abort_q;
   logic [31:0] seg_last;
 
   assign seg_last = ctl.prm.p0 + (32'd1 << ctl.prm.log2_np) - 32'd1;
@@ -233,11 +234,13 @@ module lip_seq_chk
       gap <= '0;
       raw_wait_q <= 1'b0;
       step_q <= 1'b0;
+      abort_q <= '0;
     end else begin
       raw_wait_q <= raw_wait;
       step_q <= step;
-      if (start || stop || raw_wait || raw_wait_q || step || step_q || held ||
-          queue_count == 4'd0 || busy != '0)
+      abort_q <= abort;
+      if (start || stop || raw_wait || raw_wait_q || step || step_q || held || abort != '0 ||
+          abort_q != '0 || queue_count == 4'd0 || busy != '0)
         gap <= '0;
       else if (gap != 4'hf) gap <= gap + 4'd1;
     end

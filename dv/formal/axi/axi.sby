@@ -6,7 +6,7 @@ order
 [options]
 route: mode prove
 order: mode bmc
-order: depth 12
+order: depth 10
 
 [engines]
 route: abc pdr

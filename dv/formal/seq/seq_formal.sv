@@ -94,8 +94,8 @@ module seq_formal
   // Staging bank, written by register writes between submissions. Only the
   // fields that steer the queue are free. The rest hold one valid job of
   // 256 by 256 samples, because the checks on them only accept or reject.
-  // P0 and the release and ingest counts are kept below 2^9, where the
-  // modular compares still order them.
+  // P0 stays below 16 and the release and ingest counts below 512, where
+  // the modular compares still order them.
   job_prm_t stage;
   job_prm_t stage_d;
   logic stage_written;
@@ -129,8 +129,7 @@ module seq_formal
     end
   end
 
-  // Firmware requests. Records are read as soon as they are shown, so the
-  // record FIFO never overwrites one.
+  // Firmware requests. Records are read as soon as they are shown.
   assign job.stage = stage;
   assign job.submit = any_submit;
   assign job.update = any_update;
@@ -161,7 +160,6 @@ module seq_formal
   logic [1:0] abort_q;
   logic axi_err_q;
   logic start_q;
-  logic stop_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,13 +167,11 @@ module seq_formal
       abort_q <= '0;
       axi_err_q <= 1'b0;
       start_q <= 1'b0;
-      stop_q <= 1'b0;
     end else begin
       submit_q <= job.submit;
       abort_q <= job.abort;
       axi_err_q <= evt.axi_err;
       start_q <= pass.ctl.start;
-      stop_q <= pass.ctl.stop;
     end
     submit_tag_q <= stage.tag;
   end
@@ -305,8 +301,8 @@ module seq_formal
   end
 
   // Pass progress. The gap counts cycles in which a job waits, every unit is
-  // idle, and nothing holds the sequencer: no step request, no hold, and for
-  // the raw pass no segment still being written by ingest.
+  // idle, and nothing holds the sequencer: no step request, no hold, no
+  // ABORT, and for the raw pass no segment still being written by ingest.
   logic [3:0] gap;
   logic [31:0] seg_last;
   logic raw_wait;
@@ -319,7 +315,7 @@ module seq_formal
       !(ingest.done_valid[pass.ctl.prm.channel] &&
         (ingest.done_count[pass.ctl.prm.channel] - seg_last < 32'h8000_0000));
   assign blocked = raw_wait || raw_wait_q || job.step || step_q || job.held ||
-      job.queue_count == 4'd0 || pass.busy != '0;
+      job.abort != '0 || abort_q != '0 || job.queue_count == 4'd0 || pass.busy != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
