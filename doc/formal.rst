@@ -71,9 +71,25 @@ Measured with ``make -j3 formal`` on a shared machine. The ten proofs took
      - ``lip_ct`` CS build, pass S3
      - bounded, depth 26
      - 15 s
+   * - ``seq_queue``
+     - ``lip_seq`` RD build, 8 slots, 256 by 256
+     - bounded, depth 12
+     - 78 s
+   * - ``axi_route``
+     - ``lip_axi``, queues and trackers of 2 bursts
+     - unbounded
+     - 19 s
+   * - ``axi_order``
+     - ``lip_axi``, queues and trackers of 2 bursts
+     - bounded, depth 10
+     - 67 s
 
 The queue proofs use PDR (``abc pdr``) and the corner-turn proofs use
-``abc bmc3``.
+``abc bmc3``. ``axi_route`` uses PDR, and ``seq_queue`` and ``axi_order``
+use ``smtbmc bitwuzla``. These three were measured one at a time, each with its
+own result target (``build/formal/<proof>.result``), while the machine ran
+at a load average of about 28. Together they took 164 s of CPU time and 11
+minutes of wall time.
 
 Corner turn
 -----------
@@ -234,9 +250,9 @@ The ``axi_route`` proof is unbounded (PDR). It asserts:
 
 - AWs leave in the order they were accepted, with the issuer's ID, address
   and length, and ARs likewise with ID 0;
-- at most one AW is accepted per cycle, a source is given W beats only while
-  one of its bursts is open, and no source has more than two beats in flight
-  or a beat out before it was handed over;
+- at most one AW is accepted per cycle, W beats are taken only while an
+  accepted burst is open, and no source has more than two beats in flight or
+  a beat out before it was handed over;
 - every B reaches, in the next cycle, exactly the source that its ID names,
   with its response, and every R beat reaches the reader in the next cycle
   with its data, ``rlast`` and response;
@@ -266,8 +282,12 @@ Planted faults
 --------------
 
 Each new proof was run once against a copy of the RTL with one deliberate
-test bug, with ``dv/formal/mutant.sh``. The bugs are never part of the
-product.
+test bug. The bugs are never part of the product. ``dv/formal/mutant.sh``
+copies ``rtl`` and ``dv/formal`` to a scratch folder, replaces the old text
+on its one line and runs the proof there, for example::
+
+   dv/formal/mutant.sh axi axi.sby route rtl/axi/lip_axi.sv \
+       "src_b_valid[SRC_CT];" "src_b_valid[SRC_OUT];"
 
 .. list-table::
    :header-rows: 1
@@ -277,6 +297,22 @@ product.
      - Old text
      - New text
      - Result
+   * - ``seq_queue``
+     - ``rtl/seq/lip_seq.sv``
+     - ``remove[i] = valid_sub[i] && job.abort[chan_f[i]] &&``
+     - ``remove[i] = valid_sub[i] && job.abort[!chan_f[i]] &&``
+     - FAIL at step 3, a record marked ABORTED without an ABORT of its
+       channel
+   * - ``axi_route``
+     - ``rtl/axi/lip_axi.sv``
+     - ``assign wr_ct.b_valid = rst_n && src_b_valid[SRC_CT];``
+     - ``assign wr_ct.b_valid = rst_n && src_b_valid[SRC_OUT];``
+     - FAIL at step 5, a B routed to the wrong source
+   * - ``axi_order``
+     - ``rtl/axi/lip_axi_wdata.sv``
+     - ``assign take_entry.strb = src_strb[order_head.src];``
+     - ``assign take_entry.strb = src_strb[SRC_INGEST0];``
+     - FAIL at step 3, the marked beat's strobe changed in the skid buffer
 
 Not covered
 -----------
