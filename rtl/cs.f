@@ -16,6 +16,7 @@ rtl/if/lip_shift_if.sv
 -f rtl/axi/files.f
 -f rtl/csr/files.f
 -f rtl/seq/files.f
+-f rtl/seq/chk.f
 -f rtl/ingest/files.f
 -f rtl/ct/files.f
 -f rtl/route/files.f

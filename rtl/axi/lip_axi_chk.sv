@@ -346,7 +346,7 @@ module lip_axi_chk
         if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
           if (aw_waiting.size() != 0) begin
             id = aw_waiting.pop_front();
-            if (id < axi_id_t'(WR_SRC_COUNT)) owed[id]++;
+            if (id < axi_id_t'(WR_SRC_COUNT)) owed[3'(id)]++;
           end else begin
             early++;
           end
@@ -354,14 +354,14 @@ module lip_axi_chk
         if (m_axi_awvalid && m_axi_awready) begin
           if (early != 0) begin
             early--;
-            if (m_axi_awid < axi_id_t'(WR_SRC_COUNT)) owed[m_axi_awid]++;
+            if (m_axi_awid < axi_id_t'(WR_SRC_COUNT)) owed[3'(m_axi_awid)]++;
           end else begin
             aw_waiting.push_back(m_axi_awid);
           end
         end
         if (m_axi_bvalid && m_axi_bready && m_axi_bid < axi_id_t'(WR_SRC_COUNT) &&
-            owed[m_axi_bid] != 0)
-          owed[m_axi_bid]--;
+            owed[3'(m_axi_bid)] != 0)
+          owed[3'(m_axi_bid)]--;
         early_w <= early;
         b_owed <= owed;
       end

@@ -1,3 +1,4 @@
+`ifndef SYNTHESIS
 // Sequencer invariants, bound into lip_seq
 module lip_seq_chk
   import lip_pkg::*;
@@ -15,7 +16,7 @@ module lip_seq_chk
     input logic [QUEUE_DEPTH-1:0] slot_valid,
     input logic accept,
     input logic [3:0] rec_write_count,
-    input logic [31:0] accept_distance,
+    input logic accept_behind,
     input logic rec_valid,
     input logic [3:0] rec_count,
 
@@ -26,7 +27,12 @@ module lip_seq_chk
     input logic [1:0] abort,
     input logic step,
     input logic axi_err,
-    input pass_ctl_t ctl,
+    input pass_t ctl_pass,
+    input slot_t ctl_slot,
+    input logic [15:0] prm_tag,
+    input logic prm_channel,
+    input logic [31:0] prm_p0,
+    input log2n_t prm_log2_np,
     input slot_t active_slot,
     input job_record_t [QUEUE_DEPTH-1:0] rec_write,
     input logic [1:0] done_valid,
@@ -93,7 +99,7 @@ module lip_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) active |-> queue_count != 4'd0);
 
   accepted_not_released :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !accept_distance[31]);
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !accept_behind);
 
   record_count_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) rec_count <= 4'(QUEUE_DEPTH));
@@ -154,40 +160,41 @@ module lip_seq_chk
 
     // Pass starts in program order and in submission order
     if (start) begin
-      job_model_t current;
-      current = model_d[ctl.slot];
-      start_ok = current.live && ctl.prm.tag == current.tag &&
-          ctl.pass == program_next(current.last_pass) && !current.abort_seen && !current.stopped;
-      if (!current.started) begin
+      start_ok = model_d[ctl_slot].live && prm_tag == model_d[ctl_slot].tag &&
+          ctl_pass == program_next(model_d[ctl_slot].last_pass) &&
+          !model_d[ctl_slot].abort_seen && !model_d[ctl_slot].stopped;
+      if (!model_d[ctl_slot].started) begin
         for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          if (model_d[j].live && model_d[j].order < current.order &&
+          if (model_d[j].live && model_d[j].order < model_d[ctl_slot].order &&
               !(model_d[j].started || model_d[j].abort_seen || model_d[j].err_seen))
             order_ok = 1'b0;
         end
       end
-      model_d[ctl.slot].started = 1'b1;
-      model_d[ctl.slot].last_pass = ctl.pass;
+      model_d[ctl_slot].started = 1'b1;
+      model_d[ctl_slot].last_pass = ctl_pass;
     end
 
     // One record per job that leaves, with a status its history allows
     for (int k = 0; k < QUEUE_DEPTH; k++) begin
       if (k < int'(rec_write_count)) begin
-        job_record_t record;
-        job_model_t owner;
-        logic clean;
-        record = rec_write[k];
-        owner = model_d[record.slot];
-        clean = !record.status.aborted && !record.status.read_err && !record.status.write_err;
-        if (!owner.live || record.tag != owner.tag || record.channel != owner.channel)
+        if (!model_d[rec_write[k].slot].live ||
+            rec_write[k].tag != model_d[rec_write[k].slot].tag ||
+            rec_write[k].channel != model_d[rec_write[k].slot].channel)
           records_ok = 1'b0;
-        if (clean && owner.last_pass != LAST_PASS) records_ok = 1'b0;
-        if (record.status.aborted && !owner.abort_seen && !abort[owner.channel])
+        if (!rec_write[k].status.aborted && !rec_write[k].status.read_err &&
+            !rec_write[k].status.write_err && model_d[rec_write[k].slot].last_pass != LAST_PASS)
           records_ok = 1'b0;
-        if (owner.abort_early && !record.status.aborted) records_ok = 1'b0;
-        if ((record.status.read_err || record.status.write_err) && !owner.err_seen)
+        if (rec_write[k].status.aborted && !model_d[rec_write[k].slot].abort_seen &&
+            !abort[model_d[rec_write[k].slot].channel])
           records_ok = 1'b0;
-        if (!owner.activated && !record.status.aborted) records_ok = 1'b0;
-        model_d[record.slot].live = 1'b0;
+        if (model_d[rec_write[k].slot].abort_early && !rec_write[k].status.aborted)
+          records_ok = 1'b0;
+        if ((rec_write[k].status.read_err || rec_write[k].status.write_err) &&
+            !model_d[rec_write[k].slot].err_seen)
+          records_ok = 1'b0;
+        if (!model_d[rec_write[k].slot].activated && !rec_write[k].status.aborted)
+          records_ok = 1'b0;
+        model_d[rec_write[k].slot].live = 1'b0;
       end
     end
   end
@@ -225,9 +232,9 @@ module lip_seq_chk
   logic [1:0] abort_q;
   logic [31:0] seg_last;
 
-  assign seg_last = ctl.prm.p0 + (32'd1 << ctl.prm.log2_np) - 32'd1;
-  assign raw_wait = ctl.pass == FIRST_PASS && !(done_valid[ctl.prm.channel] &&
-      (done_count[ctl.prm.channel] - seg_last < 32'h8000_0000));
+  assign seg_last = prm_p0 + (32'd1 << prm_log2_np) - 32'd1;
+  assign raw_wait = ctl_pass == FIRST_PASS && !(done_valid[prm_channel] &&
+      (done_count[prm_channel] - seg_last < 32'h8000_0000));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,11 +267,11 @@ module lip_seq_chk
 
   pass_in_program_order :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> start_ok)
-  else $error("%m: pass %0d of slot %0d out of program order", ctl.pass, ctl.slot);
+  else $error("%m: pass %0d of slot %0d out of program order", ctl_pass, ctl_slot);
 
   job_in_submission_order :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> order_ok)
-  else $error("%m: slot %0d started ahead of an older job", ctl.slot);
+  else $error("%m: slot %0d started ahead of an older job", ctl_slot);
 
   next_pass_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n) gap <= 4'(GAP_BOUND))
@@ -286,7 +293,7 @@ bind lip_seq lip_seq_chk #(
     .slot_valid(slot_valid),
     .accept(accept),
     .rec_write_count(rec_write_count),
-    .accept_distance(job.stage.p0 - release_pt[job.stage.channel]),
+    .accept_behind(job.stage.p0 - release_pt[job.stage.channel] >= 32'h8000_0000),
     .rec_valid(job.rec_valid),
     .rec_count(job.rec_count),
     .alloc_slot(alloc_slot),
@@ -295,9 +302,15 @@ bind lip_seq lip_seq_chk #(
     .abort(job.abort),
     .step(job.step),
     .axi_err(evt.axi_err),
-    .ctl(ctl),
+    .ctl_pass(ctl.pass),
+    .ctl_slot(ctl.slot),
+    .prm_tag(ctl.prm.tag),
+    .prm_channel(ctl.prm.channel),
+    .prm_p0(ctl.prm.p0),
+    .prm_log2_np(ctl.prm.log2_np),
     .active_slot(job.active_slot),
     .rec_write(rec_write),
     .done_valid(ingest.done_valid),
     .done_count(ingest.done_count)
 );
+`endif
