@@ -217,9 +217,10 @@ nothing. The harness asserts:
   finished holds it.
 
 The pass bound counts from the first cycle in which every ``busy`` is low.
-The sequencer sees ``busy`` a cycle later, ends the pass in the next and
-starts the following pass one cycle after that. A job's end and the start of
-the next job take one cycle more.
+The sequencer sees the low ``busy`` one cycle later and ends the pass, decides
+the next start in the cycle after, and ``start`` follows one cycle later, so
+three cycles pass. Between two jobs the activation of the next job adds a
+fourth. Whether 3 would hold between passes of one job was not checked.
 
 Records are overwritten when more than eight are waiting, and this can happen
 even when firmware reads every record at once. With eight jobs queued, a
@@ -228,9 +229,11 @@ both channels in the same cycle then ends nine jobs at once. The record of
 the job that ended normally is the oldest and is lost. The harness allows
 exactly that loss, and the watched job's own record is then not required.
 
-The proof is bounded at 12 cycles, the depth that fits the CI budget. A PDR
-run stopped after two minutes had proved only the two queue-size bounds, and
-a longer unbounded run was not tried.
+The proof is bounded at 12 cycles. With reset in cycle 0 and one SUBMIT per
+cycle, the queue can be full from cycle 9, so the depth covers a full queue
+meeting SUBMIT, ABORT and the end of a job, but not a job's later passes (see
+below). A PDR run stopped after two minutes had proved only the two
+queue-size bounds, and a longer unbounded run was not tried.
 
 Memory port
 -----------
@@ -314,6 +317,11 @@ on its one line and runs the proof there, for example::
      - ``assign take_entry.strb = src_strb[SRC_INGEST0];``
      - FAIL at step 3, the marked beat's strobe changed in the skid buffer
 
+The first two faults were also built into the unit tests. ``test-seq-rd``
+then fails on ``record_per_job`` in ``lip_seq_chk`` and ``test-axi`` on
+``a_b_route`` in ``lip_axi_chk``, so the concurrent forms of these rules
+catch them in simulation too.
+
 Not covered
 -----------
 
@@ -326,7 +334,7 @@ Only the RD build is proved. The CS program differs only in the pass list.
 
 The memory port proofs use queues of two bursts, where the product has 16 AW
 orders, 128 write and 256 read trackers on RAM and 256 ingest bursts. The W
-order, idle and QUIESCE rules are bounded at 10 cycles, which covers two
-sources with short bursts in any interleaving and W ahead of AW, but not
-long bursts or full trackers. The error event (``axi_err`` and its address)
+order, idle and QUIESCE rules are bounded at 10 cycles, which leaves room
+for a few short bursts after reset but reaches neither long bursts nor full
+trackers. The error event (``axi_err`` and its address)
 and a reset in mid-traffic are not part of either harness.
