@@ -17,7 +17,10 @@ FORMAL_PROOFS := \
 	ct_pass_s2:ct:ct:pass_s2 \
 	ct_pass_s3:ct:ct:pass_s3 \
 	ct_idle_rd:ct:ct:idle_rd \
-	ct_idle_cs:ct:ct:idle_cs
+	ct_idle_cs:ct:ct:idle_cs \
+	seq_queue:seq:seq:queue \
+	axi_route:axi:axi:route \
+	axi_order:axi:axi:order
 
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
