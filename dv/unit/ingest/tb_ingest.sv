@@ -582,6 +582,28 @@ module tb_ingest #(
       end
     join
 
+    // Padding of empty and one-sample pulses against a slow W channel
+    u_mem0.w_ready_pct = 10;
+    u_mem1.w_ready_pct = 10;
+    fork
+      begin
+        bit [31:0] c;
+        c = u_dig0.model.expect_count;
+        set_release(0, c);
+        for (int k = 0; k < 6; k++) send(0, c++, k % 2);
+        settle(0, "padding against W backpressure");
+      end
+      begin
+        bit [31:0] c;
+        c = u_dig1.model.expect_count;
+        set_release(1, c);
+        for (int k = 0; k < 6; k++) send(1, c++, k % 2);
+        settle(1, "padding against W backpressure");
+      end
+    join
+    u_mem0.w_ready_pct = 70;
+    u_mem1.w_ready_pct = 70;
+
     if (CS) begin
       $display("early group writes for pending jobs: %0d and %0d", u_dig0.model.early_writes,
                u_dig1.model.early_writes);
