@@ -415,6 +415,42 @@ module tb_fft #(
     run_pass(clean, 10, 1'b0, results);
   endtask
 
+  // Infinities and NaNs through the inverse scaling, which must pass them
+  // unchanged. The first line overflows in the butterflies, the second
+  // carries an infinity and a NaN from its input.
+  task automatic test_non_finite(int log2n);
+    int n = 1 << log2n;
+    line_t lines[] = new[3];
+    line_t results[];
+    int expected_non_finite = 0;
+
+    lines[0] = new[n];
+    foreach (lines[0][k]) begin
+      lines[0][k].re = 32'h7F40_0000;
+      lines[0][k].im = 32'hFF40_0000;
+    end
+    lines[1] = impulse_line(n);
+    lines[1][n/3].re = 32'hFF80_0000;
+    lines[1][n/5].im = 32'h7FC0_0000;
+    lines[2] = random_line(n);
+
+    for (int i = 0; i < 2; i++) begin
+      foreach (lines[i][k]) fft_tb_put(k, lines[i][k].re, lines[i][k].im);
+      fft_tb_run(log2n, 1);
+      for (int k = 0; k < 2 * n; k++) begin
+        fp32_t word = fft_tb_expected(k / 2, k % 2);
+        if (word[30:23] == 8'hFF) expected_non_finite++;
+      end
+    end
+
+    gap_percent   = 10;
+    stall_percent = 10;
+    run_pass(lines, log2n, 1'b1, results);
+    check(expected_non_finite > 0, $sformatf(
+          "%0d-point inverse pass with non-finite samples: %0d non-finite output words", n,
+          expected_non_finite));
+  endtask
+
   initial begin
     int slow;
     line_t one[] = new[1];
@@ -449,6 +485,9 @@ module tb_fft #(
 
     // Reset under traffic
     test_reset(12);
+
+    // Non-finite samples in an inverse pass
+    test_non_finite(10);
 
     // Longer random runs
     if (slow != 0) begin
