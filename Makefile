@@ -9,12 +9,14 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O3 -CFLAGS -O2 -j $(JOBS)
 SIM_ARGS := +verilator+rand+reset+2
 
-# Coverage builds write one data file per simulation into COV_DIR
+# Coverage builds write one data file per simulation into COV_DIR. The name
+# comes from mktemp in backquotes, because a dollar sign would be expanded
+# once more in the rules that eval makes.
 COVERAGE ?= 0
 COV_DIR ?= $(BUILD_DIR)/coverage
 ifeq ($(COVERAGE),1)
 VFLAGS_SIM += --coverage-line --coverage-user
-SIM_ARGS += +verilator+coverage+file+$(COV_DIR)/sim-$$$$.dat
+SIM_ARGS += +verilator+coverage+file+`mktemp -u --suffix=.dat $(COV_DIR)/sim-XXXXXXXXXX`
 $(shell mkdir -p $(COV_DIR))
 endif
 
@@ -81,12 +83,16 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 # Everything CI checks. Make starts jobs in the order it meets them, but a
 # job whose prerequisites finish later joins the end of the queue, so the
 # testbenches are built by a make of their own first. The long top-level
-# runs then start ahead of the rest.
+# runs then start ahead of the rest. The simulations are built with
+# coverage, so the one run of the suite also gives the coverage report,
+# which is made last from this run's data only.
 .PHONY: ci-checks
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory tb tb-cs lint || status=1; \
-	$(MAKE) --no-print-directory ci-checks || status=1; \
+	rm -f $(COV_DIR)/sim-*.dat; \
+	$(MAKE) --no-print-directory COVERAGE=1 tb tb-cs lint || status=1; \
+	$(MAKE) --no-print-directory COVERAGE=1 ci-checks || status=1; \
+	$(MAKE) --no-print-directory COVERAGE=1 coverage-report || status=1; \
 	exit $$status
 
 ci-checks: $(TOP_LONG_TESTS) test elab mutants $(CI_TARGETS)

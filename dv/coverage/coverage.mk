@@ -12,6 +12,17 @@ ifeq ($(COVERAGE),1)
 VFLAGS_SIM += $(COV_POINTS)
 endif
 
+# Verilator puts the whole coverage table of a build into one function of
+# the slow code, about 33,000 inserts for the top-level testbench, and gcc
+# takes longer than the simulations to optimize it. The slow code runs once,
+# so it is compiled at -O0. gcc keeps the last -O it sees, and on a slow
+# file's command line only the precompiled-header include comes after the
+# -CFLAGS options, so the level goes there, in place of that include.
+COV_OPT_SLOW ?= -O0
+ifeq ($(COVERAGE),1)
+VFLAGS_SIM += -MAKEFLAGS VK_PCH_I_SLOW=$(COV_OPT_SLOW)
+endif
+
 # Binaries built by file rules are remade when the instrumentation changes
 COV_STAMP := $(BUILD_DIR)/coverage-$(COVERAGE).stamp
 $(COV_STAMP): $(if $(filter 1,$(COVERAGE)),$(COV_POINTS))
@@ -20,8 +31,11 @@ $(COV_STAMP): $(if $(filter 1,$(COVERAGE)),$(COV_POINTS))
 	touch $@
 $(TB_BIN) $(TB_CS_BIN) $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs $(FFT_BUILD)/Vtb_fft $(RCMC_BUILD)/Vtb_rcmc: $(COV_STAMP)
 
-.PHONY: coverage
+# make coverage runs the suite first when COVERAGE=1. The report alone is
+# coverage-report, which CI runs after its own instrumented suite.
+.PHONY: coverage coverage-report
 coverage: $(if $(filter 1,$(COVERAGE)),test)
+coverage coverage-report:
 	@ls $(COV_DIR)/sim-*.dat > /dev/null 2>&1 || { echo "coverage: no data in $(COV_DIR)"; exit 1; }
 	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DIR)/sim-*.dat
 	python3 dv/coverage/cov_report.py by-source $(COV_MERGED) $(COV_SOURCE)
