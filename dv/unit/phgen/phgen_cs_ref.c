@@ -112,6 +112,7 @@ typedef struct {
     uint64_t q, l;
     uint64_t f0c, f1c, h3;
     int log2_nr;
+    int saturated;
 } bin_state_t;
 
 static bin_state_t bin_states[4];
@@ -174,7 +175,8 @@ void ref_cs_bin(uint32_t slot, uint32_t bin, uint32_t log2_np, uint32_t log2_nr,
     u128 m = big_low128(big_sar(big_mul(A_abs, AL_abs), 64));
     u128 u = big_low128(U);
     uint64_t quotient;
-    if (m >= u) {
+    int saturated = m >= u;
+    if (saturated) {
         quotient = ~0ull;
     } else {
         u128 rem = m;
@@ -226,10 +228,13 @@ void ref_cs_bin(uint32_t slot, uint32_t bin, uint32_t log2_np, uint32_t log2_nr,
     bin_state.f1c = F1.w[0] + c31.w[0];
     bin_state.h3 = h3.w[0];
     bin_state.log2_nr = lr;
+    bin_state.saturated = saturated;
     bin_states[slot & 3] = bin_state;
 }
 
 uint32_t ref_cs_win_idx(uint32_t slot) { return bin_states[slot & 3].idx; }
+
+uint32_t ref_cs_saturated(uint32_t slot) { return bin_states[slot & 3].saturated; }
 
 /* Closed forms of the three recurrences, modulo 2^64 */
 uint64_t ref_cs_phase(uint32_t slot, uint32_t kind, uint32_t index)

@@ -9,6 +9,7 @@
     input int unsigned geo[32]
   );
   import "DPI-C" function int unsigned ref_cs_win_idx(input int unsigned slot);
+  import "DPI-C" function int unsigned ref_cs_saturated(input int unsigned slot);
   import "DPI-C" function longint unsigned ref_cs_phase(
     input int unsigned slot,
     input int unsigned kind,
@@ -31,6 +32,7 @@
   int idle_violations = 0;
   cs_job_t cs_job;
   bit cs_checking = 1'b0;
+  int cs_saturated_bins;
 
   assign phasor1_bus.ready = cs_take[0];
   assign phasor2_bus.ready = cs_take[1];
@@ -117,6 +119,7 @@
     bit ok;
     if (sample == 0) begin
       ref_cs_bin(lane, bin, cs_job.log2_np, cs_job.log2_nr, cs_job.chirp_len, cs_job.geo);
+      if (lane == 0 && ref_cs_saturated(lane) != 0) cs_saturated_bins++;
     end
     phase = ref_cs_phase(lane, lane + 1, sample);
     ref_sincos(32'(phase >> 32), cos_word, sin_word);
@@ -247,4 +250,19 @@
     test_pass_s2(job, 0, 1'b0, rate);
     test_pass_s2(job, 2100, 1'b1, rate);
     test_pass_s2(job, 0, 1'b0, rate);
+
+    // Words beyond what firmware would load: a steep chirp, no reference
+    // term in alpha and a large G, so that M reaches U in the upper bins
+    // and P1 saturates there
+    cs_ready_pct = '{80, 80, 80};
+    job = make_cs_job(8, 4, 64, 0.0555, 7100.0, 1700.0, 60.0e6, 850.0e3, 30.0e6, 0.4, 1, 64.0);
+    {job.geo[1], job.geo[0]} = to_fixed(0.45, 64);
+    job.geo[2] = 32'(to_fixed(0.42, 32));
+    {job.geo[12], job.geo[11]} = 64'd0;
+    {job.geo[18], job.geo[17]} = to_fixed(0.35, 48);
+    cs_saturated_bins = 0;
+    test_pass_s2(job, 0, 1'b0, rate);
+    $display("pass S2: %0d of 16 bins with P1 saturated", cs_saturated_bins);
+    check(cs_saturated_bins > 0 && cs_saturated_bins < 16, $sformatf(
+          "pass S2: %0d of 16 bins with P1 saturated", cs_saturated_bins));
   endtask
