@@ -14,6 +14,7 @@ SIM_ARGS := +verilator+rand+reset+2
 # once more in the rules that eval makes.
 COVERAGE ?= 0
 COV_DIR ?= $(BUILD_DIR)/coverage
+VFLAGS_PLAIN := $(VFLAGS_SIM)
 ifeq ($(COVERAGE),1)
 VFLAGS_SIM += --coverage-line --coverage-user
 SIM_ARGS += +verilator+coverage+file+`mktemp -u --suffix=.dat $(COV_DIR)/sim-XXXXXXXXXX`

@@ -24,12 +24,44 @@ VFLAGS_SIM += -MAKEFLAGS VK_PCH_I_SLOW=$(COV_OPT_SLOW)
 endif
 
 # Binaries built by file rules are remade when the instrumentation changes
-COV_STAMP := $(BUILD_DIR)/coverage-$(COVERAGE).stamp
+COV_TOP_ALL ?= 0
+COV_STAMP := $(BUILD_DIR)/coverage-$(COVERAGE)-$(COV_TOP_ALL).stamp
 $(COV_STAMP): $(if $(filter 1,$(COVERAGE)),$(COV_POINTS))
 	@mkdir -p $(BUILD_DIR)
 	rm -f $(BUILD_DIR)/coverage-*.stamp
 	touch $@
 $(TB_BIN) $(TB_CS_BIN) $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs $(FFT_BUILD)/Vtb_fft $(RCMC_BUILD)/Vtb_rcmc: $(COV_STAMP)
+
+# The instrumented top-level testbench simulates about four times slower than
+# the plain one, which the 2,048 x 2,048 runs cannot afford in CI. So with
+# COVERAGE=1 the top-level testbenches stay plain, and the tests named in
+# COV_TOP_TESTS (name:seed, as in top.mk) run on an instrumented RD testbench
+# in place of their plain run. COV_TOP_ALL=1 instruments every top-level test.
+COV_TOP_TESTS ?= abort_reads:24
+COV_TB_BUILD := $(BUILD_DIR)/tb-cov
+COV_TB_BIN := $(COV_TB_BUILD)/Vtb_top
+
+ifeq ($(COVERAGE)$(COV_TOP_ALL),10)
+$(TB_BIN) $(TB_CS_BIN): VFLAGS_SIM := $(VFLAGS_PLAIN)
+
+$(COV_TB_BIN): $(TB_DEPS) $(COV_STAMP)
+	@mkdir -p $(COV_TB_BUILD)
+	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(COV_TB_BUILD)/obj -o $(COV_TB_BIN) \
+		-Idv/top -f rtl/rd.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
+
+tb: $(COV_TB_BIN)
+
+# name, seed
+define COV_TB_TEST
+.PHONY: test-top-cov-$(1)
+TOP_TESTS := $$(filter-out test-top-$(1),$$(TOP_TESTS)) test-top-cov-$(1)
+test-top-cov-$(1): $(COV_TB_BIN)
+	cd $(COV_TB_BUILD) && set -o pipefail && \
+		$(COV_TB_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) | tee $(1).log
+endef
+
+$(foreach test,$(COV_TOP_TESTS),$(eval $(call COV_TB_TEST,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))
+endif
 
 # make coverage runs the suite first when COVERAGE=1. The report alone is
 # coverage-report, which CI runs after its own instrumented suite.
