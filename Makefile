@@ -84,8 +84,8 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 # Everything CI checks. Make starts jobs in the order it meets them, but a
 # job whose prerequisites finish later joins the end of the queue, so the
 # testbenches are built by a make of their own first. The long top-level
-# runs then start ahead of the rest. The simulations are built with
-# coverage, so the one run of the suite also gives the coverage report,
+# runs then start ahead of the rest. The suite runs with COVERAGE=1 (see
+# dv/coverage/coverage.mk), so its one run also gives the coverage report,
 # which is made last from this run's data only.
 .PHONY: ci-checks
 ci:

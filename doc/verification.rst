@@ -156,8 +156,7 @@ testbenches that hit it.
    * - ABORT with 128 reads in flight while the other channel has a job
        queued, and that job then ends normally
      - ``top_abort_128_reads``, ``top_abort_other_job_done``
-     - written for ``test-top-abort_reads`` and ``test-top-cs_abort``, not
-       yet measured
+     - ``test-top-abort_reads``
    * - Stop with 128 reads in flight, ABORT with the other channel queued
      - ``ct_stop_128``, ``ct_reads_128``, ``seq_abort_other_queued``
      - ``test-ct``, ``test-seq``
@@ -191,23 +190,41 @@ Code coverage
 -------------
 
 Line and branch coverage is taken from Verilator (``--coverage-line`` and
-``--coverage-user``) over the whole suite in both builds. It is measured in
-two steps:
+``--coverage-user``) over the suite in both builds. ``make ci`` runs the
+suite once with ``COVERAGE=1`` and then makes the report from the data of
+that run, so the coverage figures come from the simulations whose checks
+count for ``make test``. With ``COVERAGE=1`` every unit test is built with
+coverage. The top-level tests stay on the plain testbenches, because the
+instrumented testbench simulates about four times slower, which the
+2,048 x 2,048 runs cannot afford in CI. Only the tests in ``COV_TOP_TESTS``
+(``test-top-abort_reads``, which hits the two top-level cover points) run on
+an instrumented RD testbench in ``build/tb-cov``, in place of their plain
+run. ``COV_TOP_ALL=1`` instruments both top-level testbenches and every
+top-level test. By hand the same is
 
 .. code-block:: sh
 
    make COVERAGE=1 test
-   make coverage
+   make COVERAGE=1 coverage-report
 
-The first step builds every simulation with coverage and leaves one data file
-per simulation in ``build/coverage``. ``make coverage`` merges them with
+and ``make COVERAGE=1 coverage`` runs both steps. Every simulation leaves one
+data file in ``build/coverage``. The report merges them with
 ``verilator_coverage``, keeps the sources under ``rtl/``, applies
 ``dv/coverage/exclusions.tsv`` and prints line and branch coverage per unit
 and in total. It fails if either total is under 90 %, if any cover point was
 never hit, if an exclusion matches nothing, or if there is no data. The
-uncovered lines and branches are listed in ``build/coverage/holes.txt``. The
-report never removes data files, so the build directory must be cleaned
-before a new measurement.
+uncovered lines and branches are listed in ``build/coverage/holes.txt``.
+``make ci`` removes the old data files before it starts. The report itself
+never does, so by hand the build directory must be cleaned before a new
+measurement.
+
+Instrumented builds compile Verilator's slow code (construction, initial
+settling and the coverage table) at ``-O0``, set by ``COV_OPT_SLOW``, and the
+per-cycle code at the level of the plain build. The coverage table of the
+top-level testbench is one function of about 33,000 entries, and gcc did not
+finish it at ``-O1`` within three minutes, while ``-O0`` takes 36 s. The
+slow code runs once per simulation, so its level does not matter for run
+time.
 
 Verilator keeps separate counters for every instance and every parameter set
 of a module, for example the RD and CS versions of ``lip_ct_emit``. We count a
@@ -236,10 +253,10 @@ builds.
 Results
 -------
 
-The figures below were printed by ``make coverage`` after every unit test ran
-with ``COVERAGE=1`` in both builds. The top-level tests have not yet run with
-coverage, so ``lip_top`` has no figures, the two top-level cover points are
-unmeasured, and ``make coverage`` on this data fails on them.
+The figures below were printed by ``make COVERAGE=1 coverage-report`` on the
+data of one run in which every simulation was instrumented, as with
+``COV_TOP_ALL=1``. It took every unit test in both builds and the top-level
+tests named after the table, and the report passed on it.
 
 .. list-table::
    :header-rows: 1
@@ -263,20 +280,20 @@ unmeasured, and ``make coverage`` on this data fails on them.
      - 250 of 250 (100.0 %)
      - 99 of 99 (100.0 %)
    * - ``fft``
-     - 198 of 198 (100.0 %)
-     - 129 of 130 (99.2 %)
+     - 197 of 197 (100.0 %)
+     - 128 of 128 (100.0 %)
    * - ``ingest``
-     - 774 of 774 (100.0 %)
-     - 350 of 351 (99.7 %)
+     - 734 of 734 (100.0 %)
+     - 335 of 335 (100.0 %)
    * - ``out``
      - 305 of 305 (100.0 %)
      - 151 of 151 (100.0 %)
    * - ``phgen``
-     - 742 of 745 (99.6 %)
-     - 232 of 233 (99.6 %)
+     - 747 of 747 (100.0 %)
+     - 235 of 235 (100.0 %)
    * - ``rcmc``
-     - 223 of 223 (100.0 %)
-     - 91 of 91 (100.0 %)
+     - 235 of 235 (100.0 %)
+     - 93 of 93 (100.0 %)
    * - ``route``
      - 228 of 228 (100.0 %)
      - 14 of 14 (100.0 %)
@@ -284,13 +301,89 @@ unmeasured, and ``make coverage`` on this data fails on them.
      - 382 of 382 (100.0 %)
      - 150 of 150 (100.0 %)
    * - ``spmul``
-     - 126 of 126 (100.0 %)
-     - 70 of 70 (100.0 %)
+     - 127 of 127 (100.0 %)
+     - 64 of 64 (100.0 %)
    * - Total
-     - 4,318 of 4,321 (99.9 %)
-     - 1,763 of 1,766 (99.8 %)
+     - 4,295 of 4,295 (100.0 %)
+     - 1,746 of 1,746 (100.0 %)
 
-The lines and branches still open are the divide step of the CS geometry
-engine whose quotient saturates to all ones (``lip_phgen_cs_geo``), a
-non-finite sample through the inverse FFT scale (``lip_fft_reorder``) and one
-branch of the RD slot writer (``lip_ingest_slot``).
+All 57 cover points were hit. The two top-level points are hit by
+``test-top-abort_reads`` alone. ``test-top-cs_abort`` also aborts channel 0
+with 128 reads in flight, but channel 1 has no job queued at that moment.
+``lip_top`` has no procedural code, so it has no line or branch points.
+``make ci`` in its own configuration, with plain top-level testbenches, has
+not been run end to end. Of its parts, ``test-top-cov-abort_reads`` was run
+alone on the instrumented RD testbench and hit both top-level cover points.
+
+Top-level tests in the run, all passed: ``abort_reads``, ``read_error``,
+``chain``, ``preload``, ``edge``, ``centroid-high``, ``centroid-low``,
+``saturate``, ``stats``, ``regs``, ``queue``, ``reset``, ``update_pass``,
+``ingest`` and the five ``power`` tests in the RD build, and ``cs_abort``,
+``cs_chain``, ``cs_preload``, ``cs_ingest``, ``cs_mode``, ``cs_update``,
+``cs_write_error``, ``cs_reset``, ``cs_disable``, ``cs_abort_passes``,
+``cs_queue`` and ``cs_submit_group`` in the CS build. The four
+2,048 x 2,048 runs (``point2k`` with ``rate``, ``random2k``, ``cs_point2k``
+and ``cs_random2k``) did not run instrumented, and ``sizes`` was stopped
+before its end, for lack of time on the shared machine.
+
+The times of that run are below, next to plain builds and runs of the same
+targets where we have them. They were taken on the eight-core machine while
+other jobs kept its load average between 24 and 32, so each process got well
+under one core and the wall times are long against the CPU times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Instrumented, wall
+     - Instrumented, CPU
+     - Plain, wall
+     - Plain, CPU
+   * - ``tb`` (RD top-level testbench)
+     - 2,486 s
+     - 844 s
+     - 796 s
+     - 464 s
+   * - ``tb-cs`` (CS top-level testbench)
+     - 2,057 s
+     - 925 s
+     - not built
+     -
+   * - ``test-ct`` (build and run, both builds)
+     - 606 s
+     - 352 s
+     - 426 s
+     - 267 s
+   * - ``test-top-abort_reads``
+     - 287 s
+     - 180 s
+     - 67 s
+     - 44 s
+   * - ``test-top-read_error``
+     - 254 s
+     - 159 s
+     - 64 s
+     - 42 s
+   * - every unit test, build and run
+     -
+     - about 2,060 s
+     - not run
+     -
+   * - the 31 top-level tests above
+     -
+     - 5,425 s
+     - not run
+     -
+   * - the whole run, with the two testbench builds
+     - 110 min on two to four processes
+     - 9,260 s
+     - not run
+     -
+
+Unit testbenches are built at ``-O0``, where the counters cost little
+(``test-ct`` simulates in 93 s of CPU time instrumented and 84 s plain). The
+top-level testbench is built at ``-O2``, and there the counters cost most,
+as the rows of ``test-top-abort_reads`` and ``test-top-read_error`` show. At
+the 4,700 cycles per CPU second of the instrumented ``test-top-abort_reads``,
+each 2,048 x 2,048 run of about eleven million cycles would take some 40
+minutes of CPU time. This is why CI keeps the top-level testbenches plain.
