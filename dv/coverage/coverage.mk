@@ -14,8 +14,8 @@ endif
 
 # Verilator puts the whole coverage table of a build into one function of
 # the slow code, about 33,000 inserts for the top-level testbench, and gcc
-# takes longer than the simulations to optimize it. The slow code runs once,
-# so it is compiled at -O0. gcc keeps the last -O it sees, and on a slow
+# is very slow to optimize it. The slow code runs once, so it is compiled at
+# -O0. gcc keeps the last -O it sees, and on a slow
 # file's command line only the precompiled-header include comes after the
 # -CFLAGS options, so the level goes there, in place of that include.
 COV_OPT_SLOW ?= -O0
