@@ -76,13 +76,6 @@ package lip_pkg;
   localparam axi_id_t ID_WR_OUT = 4'd3;
   localparam axi_id_t ID_WR_DCE = 4'd4;
 
-  // How early a write source may send a W beat against its AW
-  typedef enum logic [1:0] {
-    WR_W_AFTER_AW = 2'd0,
-    WR_W_WITH_AW = 2'd1,
-    WR_W_AHEAD = 2'd2
-  } wr_order_t;
-
   // Pass types
   typedef enum logic [3:0] {
     PASS_NONE = 4'd0,

@@ -1,12 +1,8 @@
 `ifndef SYNTHESIS
-// Write port rules that every lip_wr_if source keeps. The sources differ on
-// purpose in one rule, how early a W beat may come against its AW, which
-// W_ORDER selects.
+// Write port rules that every lip_wr_if source keeps
 module lip_wr_chk
   import lip_pkg::*;
-#(
-    parameter wr_order_t W_ORDER = WR_W_AFTER_AW
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -25,7 +21,6 @@ module lip_wr_chk
   localparam int BEAT_OFFSET_W = $clog2(BEAT_BYTES);
 
   axi_len_t lengths[$];
-  int unsigned ahead[$];
   int unsigned beat;
   int unsigned b_owed;
   int w_owed;
@@ -72,55 +67,32 @@ module lip_wr_chk
     else w_owed <= w_owed + 32'(aw_take) - 32'(w_take && w_last);
   end
 
-  if (W_ORDER == WR_W_AFTER_AW) begin : g_after_aw
-    a_w_after_aw :
-    assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_owed > 0);
-  end else if (W_ORDER == WR_W_WITH_AW) begin : g_with_aw
-    a_w_with_aw :
-    assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_owed > 0 || aw_take);
-  end
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_owed > 0);
 
-  // W beats against the AW lengths in order. Where W may lead, a burst that
-  // ends before its AW is kept in ahead and checked when the AW comes.
-  task automatic take_aw();
-    if (ahead.size() != 0) begin
-      if (32'(aw_len) != ahead[0]) begin
-        $error("%m: AW of %0d beats for a burst of %0d sent ahead", 32'(aw_len) + 1, ahead[0] + 1);
-      end
-      void'(ahead.pop_front());
-    end else begin
-      lengths.push_back(aw_len);
-    end
-  endtask
-
+  // W beats against the AW lengths in order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lengths.delete();
-      ahead.delete();
       beat   <= 0;
       b_owed <= 0;
     end else begin
       b_owed <= b_owed + 32'(aw_take) - 32'(b_valid);
 
-      if (aw_take && W_ORDER != WR_W_AFTER_AW) take_aw();
-
       if (w_take) begin
         if (lengths.size() != 0) begin
-          // A burst that led its AW can already be past the end
           if (w_last != (beat == 32'(lengths[0])) || beat > 32'(lengths[0])) begin
             $error("%m: w_last %0b on beat %0d of a burst of %0d", w_last, beat,
                    32'(lengths[0]) + 1);
           end
           if (w_last) void'(lengths.pop_front());
-        end else if (W_ORDER != WR_W_AHEAD) begin
+        end else begin
           $error("%m: W beat with no burst issued");
-        end else if (w_last) begin
-          ahead.push_back(beat);
         end
         beat <= w_last ? 0 : beat + 1;
       end
 
-      if (aw_take && W_ORDER == WR_W_AFTER_AW) take_aw();
+      if (aw_take) lengths.push_back(aw_len);
     end
   end
 

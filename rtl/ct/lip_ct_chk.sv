@@ -87,9 +87,7 @@ module lip_ct_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_stopping |-> !out_valid);
 
   // Write port
-  lip_wr_chk #(
-      .W_ORDER(WR_W_AFTER_AW)
-  ) u_wr_chk (
+  lip_wr_chk u_wr_chk (
       .clk(clk),
       .rst_n(rst_n),
       .aw_valid(aw_valid),

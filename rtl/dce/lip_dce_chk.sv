@@ -100,9 +100,7 @@ module lip_dce_chk
   assert property (@(posedge clk) disable iff (!rst_n) busy && eop_seen |-> !raw_valid);
 
   // Write port
-  lip_wr_chk #(
-      .W_ORDER(WR_W_AFTER_AW)
-  ) u_port_chk (
+  lip_wr_chk u_port_chk (
       .clk(clk),
       .rst_n(rst_n),
       .aw_valid(aw_valid),

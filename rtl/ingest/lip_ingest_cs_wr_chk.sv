@@ -26,9 +26,7 @@ module lip_ingest_cs_wr_chk
 );
 
   // Write port
-  lip_wr_chk #(
-      .W_ORDER(WR_W_AFTER_AW)
-  ) u_port_chk (
+  lip_wr_chk u_port_chk (
       .clk(clk),
       .rst_n(rst_n),
       .aw_valid(aw_valid),
