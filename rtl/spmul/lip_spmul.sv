@@ -50,7 +50,6 @@ module lip_spmul
   logic fire;
   logic [OCC_W-1:0] occupancy;
   logic [PIPE_LAT-1:0] valid_pipe;
-  logic fifo_rst_n;
   logic fifo_in_ready;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
   logic rd_busy;
@@ -86,6 +85,7 @@ module lip_spmul
     cplx_t ram_wdata;
 
     // Output FIFO
+    logic fifo_rst_n;
     beat_t fifo_in;
     beat_t fifo_out;
     logic rd_out_valid;
@@ -322,20 +322,6 @@ module lip_spmul
     assign fire = 1'b0;
     assign occupancy = '0;
     assign valid_pipe = '0;
-
-    // The lanes of lip_spmul_cs drop their outputs a cycle after a stop, as
-    // the RD output FIFO does, and the bound checks pause over that cycle
-    logic cs_flush;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        cs_flush <= 1'b0;
-      end else begin
-        cs_flush <= pass.ctl.stop;
-      end
-    end
-
-    assign fifo_rst_n = rst_n && !cs_flush;
     assign fifo_in_ready = 1'b1;
     assign fifo_count = '0;
 

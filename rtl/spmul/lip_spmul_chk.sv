@@ -5,6 +5,7 @@ module lip_spmul_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic stop,
     input pass_t pass_type,
     input logic mult_pass,
     input logic fire,
@@ -21,8 +22,20 @@ module lip_spmul_chk
     input cplx_t [1:0] out_data
 );
 
+  // A stop empties the output FIFO, or the CS lanes, in the next cycle with
+  // valid high, so every check pauses over that cycle
+  logic stopped;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stopped <= 1'b0;
+    else stopped <= stop;
+  end
+
+  assign checking = rst_n && !stopped;
+
   a_join_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       fire && mult_pass && pass_type == PASS_C |-> in_tag == phasor_tag && in_last == phasor_last)
   else
     $error(
@@ -34,18 +47,18 @@ module lip_spmul_chk
     );
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready)
+  assert property (@(posedge clk) disable iff (!checking) fifo_push |-> fifo_in_ready)
   else $error("%m: pipeline beat found the output FIFO full");
 
   a_fifo_within_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= occupancy)
+  assert property (@(posedge clk) disable iff (!checking) fifo_count <= occupancy)
   else $error("%m: FIFO holds %0d beats but only %0d entered", fifo_count, occupancy);
 
   lip_handshake_chk #(
       .WIDTH(2 * CPLX_W)
   ) u_out_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(checking),
       .valid(out_valid),
       .ready(out_ready),
       .data (out_data)
@@ -53,11 +66,10 @@ module lip_spmul_chk
 
 endmodule
 
-// A stop empties the output FIFO with valid high, so the checks pause while
-// the FIFO is held in reset
 bind lip_spmul lip_spmul_chk u_spmul_chk (
     .clk          (clk),
-    .rst_n        (fifo_rst_n),
+    .rst_n        (rst_n),
+    .stop         (pass.ctl.stop),
     .pass_type    (pass_type),
     .mult_pass    (mult_pass),
     .fire         (fire),
