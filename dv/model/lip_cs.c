@@ -12,39 +12,6 @@
 
 #define TWO_PI 6.28318530717958647692528676656
 
-/* Memory words */
-
-static void get_words(const struct lip_memory *memory, uint64_t address,
-                      uint32_t *words, size_t count)
-{
-    uint8_t *bytes = malloc(count * 4);
-    size_t i;
-
-    memory->read(memory->context, address, bytes, count * 4);
-    for (i = 0; i < count; i++)
-        words[i] = (uint32_t)bytes[4 * i] |
-                   ((uint32_t)bytes[4 * i + 1] << 8) |
-                   ((uint32_t)bytes[4 * i + 2] << 16) |
-                   ((uint32_t)bytes[4 * i + 3] << 24);
-    free(bytes);
-}
-
-static void put_words(const struct lip_memory *memory, uint64_t address,
-                      const uint32_t *words, size_t count)
-{
-    uint8_t *bytes = malloc(count * 4);
-    size_t i;
-
-    for (i = 0; i < count; i++) {
-        bytes[4 * i] = (uint8_t)words[i];
-        bytes[4 * i + 1] = (uint8_t)(words[i] >> 8);
-        bytes[4 * i + 2] = (uint8_t)(words[i] >> 16);
-        bytes[4 * i + 3] = (uint8_t)(words[i] >> 24);
-    }
-    memory->write(memory->context, address, bytes, count * 4);
-    free(bytes);
-}
-
 /* Ring layout: 32-byte blocks of 2 cells by 4 slots, slot groups inner */
 
 uint64_t lip_cs_ring_address(const struct lip_channel *channel, uint32_t slot,
@@ -526,8 +493,10 @@ static int pass_tables(struct lip_model *model)
     unsigned pulses = lip_job_pulses(job);
     unsigned i;
 
-    get_words(model->memory, job->rtable_base, model->range_window, cells);
-    get_words(model->memory, job->atable_base, model->azimuth_window, pulses);
+    lip_memory_read_words(model->memory, job->rtable_base,
+                          model->range_window, cells);
+    lip_memory_read_words(model->memory, job->atable_base,
+                          model->azimuth_window, pulses);
     for (i = 0; i < cells; i++)
         model->range_window_f64[i] = lip_fp_to_double(model->range_window[i]);
     for (i = 0; i < pulses; i++)
@@ -603,7 +572,8 @@ static int pass_raw_azimuth(struct lip_model *model)
             model->aux_f64[2 * at + 1] = line_f64[2 * k + 1];
         }
     }
-    put_words(model->memory, job->aux_base, aux, (size_t)2 * cells * pulses);
+    lip_memory_write_words(model->memory, job->aux_base, aux,
+                           (size_t)2 * cells * pulses);
 
     for (k = 0; k < 2 * blocks; k++) {
         uint64_t value = (uint64_t)model->dce[k];
@@ -642,8 +612,8 @@ static int pass_scaling(struct lip_model *model)
         lip_cs_bin_seeds(job, bin, &seeds);
         azimuth = model->azimuth_window[seeds.window_index];
         azimuth_f64 = model->azimuth_window_f64[seeds.window_index];
-        get_words(model->memory, lip_cs_aux_address(job, bin, 0), line,
-                  (size_t)2 * cells);
+        lip_memory_read_words(model->memory, lip_cs_aux_address(job, bin, 0),
+                              line, (size_t)2 * cells);
         memcpy(line_f64, &model->aux_f64[(size_t)2 * bin * cells],
                (size_t)2 * cells * sizeof *line_f64);
 
@@ -725,8 +695,9 @@ static int pass_scaling(struct lip_model *model)
             strip[4 * p + 2] = odd[2 * p];
             strip[4 * p + 3] = odd[2 * p + 1];
         }
-        put_words(model->memory, lip_job_work_address(job, 2 * pair, 0),
-                  strip, (size_t)4 * pulses);
+        lip_memory_write_words(model->memory,
+                               lip_job_work_address(job, 2 * pair, 0), strip,
+                               (size_t)4 * pulses);
     }
     free(line);
     free(work);

@@ -36,8 +36,8 @@ void lip_memory_write_word(const struct lip_memory *memory, uint64_t address,
     memory->write(memory->context, address, bytes, 4);
 }
 
-static void read_words(const struct lip_memory *memory, uint64_t address,
-                       uint32_t *words, size_t count)
+void lip_memory_read_words(const struct lip_memory *memory, uint64_t address,
+                           uint32_t *words, size_t count)
 {
     uint8_t *bytes = malloc(count * 4);
     size_t i;
@@ -51,8 +51,8 @@ static void read_words(const struct lip_memory *memory, uint64_t address,
     free(bytes);
 }
 
-static void write_words(const struct lip_memory *memory, uint64_t address,
-                        const uint32_t *words, size_t count)
+void lip_memory_write_words(const struct lip_memory *memory, uint64_t address,
+                            const uint32_t *words, size_t count)
 {
     uint8_t *bytes = malloc(count * 4);
     size_t i;
@@ -203,8 +203,8 @@ uint64_t lip_model_compare_region(const struct lip_memory *expected,
                                                   : CHUNK_WORDS;
         size_t i;
 
-        read_words(expected, address + done * 4, want, count);
-        read_words(actual, address + done * 4, got, count);
+        lip_memory_read_words(expected, address + done * 4, want, count);
+        lip_memory_read_words(actual, address + done * 4, got, count);
         for (i = 0; i < count; i++) {
             if (want[i] == got[i])
                 continue;
@@ -443,8 +443,9 @@ static void read_cell_pair(const struct lip_model *model,
     uint32_t *strip = malloc((size_t)4 * pulses * sizeof *strip);
     unsigned p;
 
-    read_words(memory, lip_job_work_address(&model->job, 2 * pair, 0), strip,
-               (size_t)4 * pulses);
+    lip_memory_read_words(memory,
+                          lip_job_work_address(&model->job, 2 * pair, 0),
+                          strip, (size_t)4 * pulses);
     for (p = 0; p < pulses; p++) {
         even[2 * p] = strip[4 * p];
         even[2 * p + 1] = strip[4 * p + 1];
@@ -467,9 +468,9 @@ static void write_cell_pair(const struct lip_model *model, unsigned pair,
         strip[4 * p + 2] = odd[2 * p];
         strip[4 * p + 3] = odd[2 * p + 1];
     }
-    write_words(model->memory,
-                lip_job_work_address(&model->job, 2 * pair, 0), strip,
-                (size_t)4 * pulses);
+    lip_memory_write_words(model->memory,
+                           lip_job_work_address(&model->job, 2 * pair, 0),
+                           strip, (size_t)4 * pulses);
     free(strip);
 }
 
@@ -490,7 +491,7 @@ static int pass_reference(struct lip_model *model)
     unsigned i;
 
     if (job->replica) {
-        read_words(model->memory, job->rtable_base, line, 2 * chirp);
+        lip_memory_read_words(model->memory, job->rtable_base, line, 2 * chirp);
         for (i = 0; i < 2 * chirp; i++)
             line_f64[i] = lip_fp_to_double(line[i]);
     } else {
@@ -498,7 +499,7 @@ static int pass_reference(struct lip_model *model)
         uint32_t *phasors = malloc(2 * chirp * sizeof *phasors);
         double *phasors_f64 = malloc(2 * chirp * sizeof *phasors_f64);
 
-        read_words(model->memory, job->rtable_base, window, chirp);
+        lip_memory_read_words(model->memory, job->rtable_base, window, chirp);
         lip_phase_chirp_line(job, phasors, phasors_f64);
         for (i = 0; i < chirp; i++) {
             double weight = lip_fp_to_double(window[i]);
@@ -575,8 +576,9 @@ static int pass_range(struct lip_model *model)
         if (held != count || flags != 0)
             model->status.slot_bad_count++;
 
-        read_words(model->memory,
-                   channel->ring_base + (uint64_t)slot * n * 4, raw, n);
+        lip_memory_read_words(model->memory,
+                              channel->ring_base + (uint64_t)slot * n * 4, raw,
+                              n);
         if (p > 0)
             correlate_raw(model, previous, raw);
         memcpy(previous, raw, n * sizeof *raw);
@@ -643,8 +645,8 @@ static int pass_window(struct lip_model *model)
     unsigned pulses = lip_job_pulses(&model->job);
     unsigned i;
 
-    read_words(model->memory, model->job.atable_base, model->azimuth_window,
-               pulses);
+    lip_memory_read_words(model->memory, model->job.atable_base,
+                          model->azimuth_window, pulses);
     for (i = 0; i < pulses; i++)
         model->azimuth_window_f64[i] =
             lip_fp_to_double(model->azimuth_window[i]);
@@ -724,9 +726,9 @@ static int pass_output(struct lip_model *model)
                 memcpy(trimmed + (size_t)2 * cell * samples, row,
                        2 * samples * sizeof *row);
             else
-                write_words(model->memory,
-                            lip_job_output_address(job, cell, 0), row,
-                            2 * samples);
+                lip_memory_write_words(model->memory,
+                                       lip_job_output_address(job, cell, 0),
+                                       row, 2 * samples);
         }
     }
     if (trimmed) {
@@ -975,8 +977,8 @@ void lip_model_read_image(const struct lip_model *model,
     unsigned r, j;
 
     for (r = 0; r < lip_job_valid_cells(job); r++) {
-        read_words(memory, lip_job_output_address(job, r, 0), row,
-                   2 * samples);
+        lip_memory_read_words(memory, lip_job_output_address(job, r, 0), row,
+                              2 * samples);
         for (j = 0; j < 2 * samples; j++)
             image[(size_t)2 * r * samples + j] = lip_fp_to_double(row[j]);
     }

@@ -102,6 +102,10 @@ uint32_t lip_memory_read_word(const struct lip_memory *memory,
                               uint64_t address);
 void lip_memory_write_word(const struct lip_memory *memory, uint64_t address,
                            uint32_t value);
+void lip_memory_read_words(const struct lip_memory *memory, uint64_t address,
+                           uint32_t *words, size_t count);
+void lip_memory_write_words(const struct lip_memory *memory, uint64_t address,
+                            const uint32_t *words, size_t count);
 
 /* Copy a byte range between memories, to seed a model memory */
 void lip_memory_copy(const struct lip_memory *target,
