@@ -3,12 +3,15 @@ Formal proofs
 
 We prove with SymbiYosys the properties that simulation is most likely to
 miss: that the corner turn writes every block exactly once per pass and never
-reads a block while its write is open, and that the FIFO and the skid buffer
-never lose, repeat or reorder an entry. Each proof runs on a small harness
+reads a block while its write is open, that the FIFO and the skid buffer
+never lose, repeat or reorder an entry, and that the range-look accumulator
+of ``lip_out`` is never read while a write to the same word is on its way.
+Each proof runs on a small harness
 in ``dv/formal`` that drives the unit from free inputs and checks immediate
 assertions, because SymbiYosys takes only those. The same properties are
 written again as concurrent assertions in the bound checkers
-(``lip_ct_chk``, ``lip_fifo_chk`` and ``lip_skid_chk``), so Verilator checks
+(``lip_ct_chk``, ``lip_fifo_chk``, ``lip_skid_chk`` and
+``lip_out_power_chk``), so Verilator checks
 them in every unit and top-level test.
 
 ``make formal`` runs every proof and prints one line per proof with its
@@ -70,9 +73,16 @@ Measured with ``make -j3 formal`` on a shared machine. The ten proofs took
      - ``lip_ct`` CS build, pass S3
      - bounded, depth 26
      - 15 s
+   * - ``out_power``
+     - ``lip_out_power``, ``LOG2_N`` = 4
+     - unbounded
+     - 5 s
 
 The queue proofs use PDR (``abc pdr``) and the corner-turn proofs use
-``abc bmc3``.
+``abc bmc3``. ``out_power`` is proved by k-induction (``smtbmc yices``, depth
+60). Its time was measured alone, with ``make build/formal/out_power.result``
+on the same shared machine at a load average near 25, and is not part of the
+425 s above.
 
 Corner turn
 -----------
@@ -156,6 +166,73 @@ In simulation ``lip_fifo_chk`` and ``lip_skid_chk`` keep a copy of every
 entry pushed and check each popped entry against the oldest one, which is
 the same property for all entries at once. ``lip_fifo_chk`` also checks the
 two-cycle bound on the head of the RAM kind.
+
+Range-look accumulator
+----------------------
+
+``lip_out_power`` sums the range looks of detected power across lines in a
+1R1W RAM with one word per azimuth group (the interface note of ``lip_out``
+describes the path). A launch whose cell does not start its range group reads
+the group's word at the azimuth stage, and a launch whose group goes on into
+the next line writes the word at the sum stage, 10 cycles later
+(``RAM_RD_LAT`` + 2 ``FP_ADD_LAT``). The RAM returns an undefined word when a
+read and a write meet on one address, and a read between the two would return
+the partial sum of an earlier line. Both are ruled out when ``lip_out`` never launches
+a group again within 10 cycles of its last launch. It launches each group once
+per line at the same beat, and a line has at least 256 beats, so the gap is at
+least 256 cycles. Backpressure only stretches it. Note that the ready margin
+of 12 blocks does not enter this argument, because the power path never
+stalls and a stalled input only delays the next launch. The margin keeps the
+lane queues from overflowing, which ``a_block_room`` in ``lip_out_wr_chk``
+checks in simulation.
+
+The harness ``dv/formal/out/power_formal.sv`` drives ``lip_out_power`` at
+``LOG2_N`` = 4 (16 accumulator words) from free inputs in every cycle, flush
+included, with sample data held at zero. It assumes the spacing rule above
+with a window of 10 cycles that starts again after a flush, since a flush
+drops every launch in the path. A watch bound into the unit keeps the
+launches that will write in a line of 10 stages and asserts the following:
+
+- every accumulator write lands exactly 10 cycles after its launch, at the
+  launch's group;
+- no read hits a word whose write is in that line, the write that lands in the
+  same cycle included.
+
+Because the watch depends only on the last 10 cycles, the property is
+inductive once the 47 cycles from the input to the accumulator write have
+been covered, and k-induction at depth 60 proves it for every input
+sequence. The cover task
+(``sby power.sby cover``) reaches a read while other writes are in flight at
+step 39 and a read and a write in one cycle at step 48.
+
+``lip_out_power_chk`` holds the same properties as concurrent assertions
+(``a_write_lands``, ``a_read_after_write``), together with the spacing rule
+itself (``a_launch_spacing``), so every power pass in ``make test-out`` and
+the top-level tests checks the assumption that the proof relies on.
+
+The spacing rule is not proved on ``lip_out``. We ran it as an assertion on a
+harness of the whole unit at N_r = N_p = 16 (``LOG2_N`` = 6, the smallest
+size at which ``lip_out`` builds), with ``room`` and ``writer_idle`` cut to
+free inputs. PDR found no proof in 7 minutes, and ``abc bmc3`` slowed to over
+30 s per cycle by depth 21, before the first line of a pass ends at cycle 26.
+The rule therefore rests on ``a_launch_spacing`` in simulation.
+
+Two runs show that the proof can fail. Both were made on copies and are
+deliberate test bugs, never part of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Result
+   * - ``u_sum_valid`` of ``lip_out_power`` one stage longer
+       (``.LENGTH(2 * FP_ADD_LAT)`` to ``.LENGTH(2 * FP_ADD_LAT + 1)``), so the
+       write lands 11 cycles after its read, where the next launch of the
+       group may already read
+     - fails at step 48 on the write-landing check, 7 s CPU
+   * - harness window of 9 cycles (``-G WINDOW=9``), so a group may launch
+       again 10 cycles after its last launch
+     - fails at step 48 on the read check, 8 s CPU
 
 Not covered
 -----------

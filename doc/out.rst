@@ -67,7 +67,9 @@ to +0 instead of the RAM word, so nothing is read before it is written and
 the RAM needs no clearing. Every group of a line launches at the same beat of
 each line, so a word is read again N_p beats after its read, and its write
 lands 10 cycles after that read. Lines are at least 256 beats, so the two
-never meet.
+never meet. A stalled input only delays the next launch, so the ready margin
+plays no part here. The formal proof of this rule is described in the formal
+proofs note (Range-look accumulator).
 
 With L_r = 3, for example, line 0 holds cells 0 and 1 and writes cell 1's
 running sum, line 1 reads it, adds cell 2 and emits row 0 from lane 0, then
@@ -109,7 +111,9 @@ expected image and compares every byte in memory with it, in both
 directions, so a missing byte and a stray byte both fail. The power pixels
 come from ``out_ref.c``, a C implementation of the binary32 operators and the
 uint16 conversion written from the arithmetic specification, and the sums are
-formed in the specified order in the testbench.
+formed in the specified order in the testbench. ``lip_out_power_chk`` checks
+in every power pass that no group is launched again within 10 cycles of its
+last launch and that no accumulator read meets a write in flight.
 
 .. list-table::
    :header-rows: 1

@@ -14,7 +14,8 @@ FORMAL_PROOFS := \
 	ct_pass_d:ct:ct:pass_d \
 	ct_pass_s1:ct:ct_cs:pass_s1 \
 	ct_pass_s2:ct:ct_cs:pass_s2 \
-	ct_pass_s3:ct:ct_cs:pass_s3
+	ct_pass_s3:ct:ct_cs:pass_s3 \
+	out_power:out:power:prove
 
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
