@@ -20,7 +20,8 @@ FORMAL_PROOFS := \
 	ct_idle_cs:ct:ct:idle_cs \
 	seq_queue:seq:seq:queue \
 	axi_route:axi:axi:route \
-	axi_order:axi:axi:order
+	axi_order:axi:axi:order \
+	out_power:out:power:prove
 
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
