@@ -237,8 +237,10 @@ Deliberate test bugs
 
 Each row below is a bug planted on purpose to show that a proof can fail.
 ``make formal-faults`` copies ``rtl/`` and ``dv/formal/`` for each row of
-``dv/formal/ct/faults.tsv``, changes the one line there and runs the named
-proof, which must fail. The product RTL is never changed.
+``dv/formal/faults.tsv``, changes the one line there and runs the named
+proof, which must fail. The product RTL is never changed. Rows F1 to F10
+are the corner-turn faults below. F11 to F14 belong to the job queue, memory
+port and accumulator proofs and are listed in their own sections.
 
 .. list-table::
    :header-rows: 1
@@ -435,13 +437,9 @@ marked beat sits in the skid buffer, which was not enough.
 Planted faults
 --------------
 
-Each new proof was run once against a copy of the RTL with one deliberate
-test bug. The bugs are never part of the product. ``dv/formal/mutant.sh``
-copies ``rtl`` and ``dv/formal`` to a scratch folder, replaces the old text
-on its one line and runs the proof there, for example::
-
-   dv/formal/mutant.sh axi axi.sby route rtl/axi/lip_axi.sv \
-       "src_b_valid[SRC_CT];" "src_b_valid[SRC_OUT];"
+Each of these proofs was run against a copy of the RTL with one deliberate
+test bug (rows F11 to F13 of ``dv/formal/faults.tsv``, run by
+``make formal-faults``). The bugs are never part of the product.
 
 .. list-table::
    :header-rows: 1
@@ -524,7 +522,9 @@ free inputs. PDR found no proof in 7 minutes, and ``abc bmc3`` slowed to over
 The rule therefore rests on ``a_launch_spacing`` in simulation.
 
 Two runs show that the proof can fail. Both were made on copies and are
-deliberate test bugs, never part of the design.
+deliberate test bugs, never part of the design. The first is row F14 of
+``dv/formal/faults.tsv``, which ``make formal-faults`` runs. The second
+changes only a harness parameter and was run by hand.
 
 .. list-table::
    :header-rows: 1

@@ -68,7 +68,7 @@ formal-ct-cs: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,ct_pass_s1 ct_pass_
 
 # Deliberate test bugs: each row of faults.tsv is applied to its own copy of
 # rtl/ and must make its proof fail
-FORMAL_FAULTS := dv/formal/ct/faults.tsv
+FORMAL_FAULTS := dv/formal/faults.tsv
 
 formal-faults: $(FORMAL_FAULTS) $(FORMAL_SOURCES)
 	@status=0; \
