@@ -9,6 +9,12 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O3 -CFLAGS -O2 -j $(JOBS)
 SIM_ARGS := +verilator+rand+reset+2
 
+# Planted-bug runs end a unit test at its first failed check
+STOP_ON_FAIL ?= 0
+ifeq ($(STOP_ON_FAIL),1)
+SIM_ARGS += +stop_on_fail
+endif
+
 # Coverage builds write one data file per simulation into COV_DIR
 COVERAGE ?= 0
 COV_DIR ?= $(BUILD_DIR)/coverage

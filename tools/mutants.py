@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
 """Draw and run the planted-bug table (deliberate test bugs) of dv/mutants/mutants.tsv."""
 import argparse
+import glob
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -23,6 +27,23 @@ SHARES = {
 # Test that each unit's rows run against
 TESTS = {unit: f"test-{unit}" for unit in SHARES}
 TESTS["route"] = "test-route"
+
+# Testbench builds of each unit test, each with its own build-<name> and
+# test-<name> target. The first one that elaborates a row's line runs it.
+VARIANTS = {unit: [unit] for unit in SHARES}
+VARIANTS["common"] = ["common-fp", "common-queue", "common-ram", "common-ram_asap7"]
+for unit in ("ct", "dce", "ingest", "phgen", "route", "seq", "spmul"):
+    VARIANTS[unit] = [f"{unit}-rd", f"{unit}-cs"]
+
+# A line compiled into both builds runs in the RD build, except the rows drawn
+# from the lines that the CS work added to older files
+SHARED_CS = {"M41", "M42", "M43", "M44", "M45", "M46", "M47", "M48"}
+
+# Flags of the elaboration that finds the builds a line is compiled into
+ELAB_FLAGS = "--json-only --timing --assert -Wno-fatal -Wno-lint -Wno-style"
+
+# A test run longer than this is stopped and reported, never counted as killed
+RUN_LIMIT = 1200
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -156,11 +177,6 @@ def extend(unit, files):
     draw_pair(rows, unit, pool, "in the new files")
 
 
-def build_target(test):
-    """Unit test targets test-<name> have their binaries built by build-<name>."""
-    return "build-" + test[len("test-"):]
-
-
 def gained_lines(path, base):
     """Line numbers of a file that were added or changed since the base commit."""
     diff = subprocess.run(["git", "-C", ROOT, "diff", "--unified=0", base, "--", path],
@@ -173,20 +189,80 @@ def gained_lines(path, base):
 
 
 def since(unit, base):
-    """Later draw for lines added inside a unit's older files: one control and one data line."""
+    """Later draw for the lines a unit gained after a commit, new files included: one control and one data line."""
     rows = read_table()
-    old_files = subprocess.run(["git", "-C", ROOT, "ls-tree", "-r", "--name-only", base, "rtl/"],
-                               text=True, capture_output=True, check=True).stdout.split()
-    files = [path for path in unit_files(unit) if path in old_files]
-    gained = {path: gained_lines(path, base) for path in files}
-    pool = [row for row in candidates(unit, set(files)) if row[1] in gained[row[0]]]
+    gained = {path: gained_lines(path, base) for path in unit_files(unit)}
+    pool = [row for row in candidates(unit) if row[1] in gained[row[0]]]
 
-    # A second draw over the same lines would find its own rows there
-    drawn = {(row[3], row[5]) for row in rows}
+    # A line that moved keeps the row it had at the base commit. Any other row
+    # on the gained lines comes from an earlier draw over the same base.
+    old_table = subprocess.run(["git", "-C", ROOT, "show", f"{base}:dv/mutants/mutants.tsv"],
+                               text=True, capture_output=True).stdout
+    old_ids = {line.split("\t")[0] for line in old_table.splitlines()[1:] if line.strip()}
+    drawn = {(row[3], row[5]) for row in rows if row[0] not in old_ids}
+    moved = {(row[3], row[5]) for row in rows if row[0] in old_ids}
     if any((path, text.strip()) in drawn for path, _, text, _ in pool):
         sys.exit(f"{unit}: rows already drawn from the lines added since {base}")
+    pool = [row for row in pool if (row[0], row[2].strip()) not in moved]
 
     draw_pair(rows, unit, pool, f"added since {base}")
+
+
+def elaborated_lines(copy, variant, path):
+    """Lines of one file that the named testbench build elaborates, generate branches resolved."""
+    elab_dir = os.path.join(copy, "elab", variant)
+    settings = [f"BUILD_DIR={elab_dir}", f"VFLAGS_SIM={ELAB_FLAGS}", "COVERAGE=0"]
+    with open(os.path.join(copy, "elab.log"), "a") as out:
+        elaboration = subprocess.run(["make", "-C", copy, "build-" + variant] + settings,
+                                     stdout=out, stderr=out)
+    if elaboration.returncode != 0:
+        return None
+    lines = set()
+    for meta_path in glob.glob(os.path.join(elab_dir, "**", "*.tree.meta.json"), recursive=True):
+        files = json.load(open(meta_path))["files"]
+        codes = {code for code, entry in files.items()
+                 if os.path.realpath(entry["realpath"]) == os.path.realpath(os.path.join(copy, path))}
+        tree = open(meta_path.replace(".tree.meta.json", ".tree.json")).read()
+        for match in re.finditer(r'"loc":"(\w+),(\d+):', tree):
+            if match.group(1) in codes:
+                lines.add(int(match.group(2)))
+    return lines
+
+
+def pick_variant(copy, ident, unit, path, number):
+    """Testbench build for a row: the one its line is compiled into, or the shared choice."""
+    variants = VARIANTS[unit]
+    if len(variants) == 1:
+        return variants[0], "only build"
+    found = []
+    for variant in variants:
+        lines = elaborated_lines(copy, variant, path)
+        if lines is None:
+            return None, f"{variant} does not elaborate unchanged"
+        if number in lines:
+            found.append(variant)
+    if len(found) == 1:
+        return found[0], "only build with the line"
+    why = "line in both builds"
+    if not found:
+        found = variants
+        why = "line elaborated in neither build"
+    build = "-cs" if ident in SHARED_CS else "-rd"
+    preferred = [variant for variant in found if variant.endswith(build)]
+    return (preferred or found)[0], why
+
+
+def kill_reason(log_path):
+    text = open(log_path, errors="replace").read()
+    if "stopped at the first failed check" in text:
+        return "failed check"
+    if "watchdog expired" in text:
+        return "cycle watchdog"
+    if "%Fatal" in text:
+        return "testbench fatal"
+    if re.search(r"%Error: \S+: Assertion failed", text):
+        return "assertion"
+    return "nonzero exit"
 
 
 def run_one(row, workdir, jobs):
@@ -204,20 +280,43 @@ def run_one(row, workdir, jobs):
         if len(matches) != 1:
             return "line gone"
         index = matches[0]
+
+    # The build is chosen on the unchanged copy, then the line is replaced
+    variant, why = pick_variant(copy, ident, unit, path, index + 1)
+    if variant is None:
+        return f"not run, {why}"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     open(target, "w").write("\n".join(lines))
 
     # The build and the run are separate steps, so a mutant that does not
     # compile is never counted as killed. Coverage stays off in the copies.
-    settings = [f"BUILD_DIR={copy}/build", f"JOBS={jobs}", "COVERAGE=0"]
-    with open(os.path.join(copy, "mutant.log"), "w") as out:
-        build = subprocess.run(["make", "-C", copy, build_target(test)] + settings,
+    settings = [f"BUILD_DIR={copy}/build", f"JOBS={jobs}", "COVERAGE=0", "STOP_ON_FAIL=1"]
+    where = f"{variant} ({why})"
+    log_path = os.path.join(copy, "mutant.log")
+    with open(log_path, "w") as out:
+        start = time.monotonic()
+        build = subprocess.run(["make", "-C", copy, "build-" + variant] + settings,
                                stdout=out, stderr=out)
+        built = time.monotonic()
         if build.returncode != 0:
-            return "does not build"
-        test_run = subprocess.run(["make", "-C", copy, test] + settings, stdout=out, stderr=out)
-    return "killed" if test_run.returncode != 0 else "SURVIVED"
+            return f"does not build, not a kill; {where}; build {built - start:.0f} s"
+        # The run gets its own process group, so a time-out stops the simulation too
+        test_run = subprocess.Popen(["make", "-C", copy, "test-" + variant] + settings,
+                                    stdout=out, stderr=out, start_new_session=True)
+        try:
+            status = test_run.wait(timeout=RUN_LIMIT)
+        except subprocess.TimeoutExpired:
+            os.killpg(test_run.pid, signal.SIGKILL)
+            test_run.wait()
+            status = None
+        ran = time.monotonic()
+    timing = f"build {built - start:.0f} s, run {ran - built:.0f} s"
+    if status is None:
+        return f"wall-clock time-out after {RUN_LIMIT} s, not a kill; {where}; {timing}"
+    if status == 0:
+        return f"SURVIVED; {where}; {timing}"
+    return f"killed, {kill_reason(log_path)}; {where}; {timing}"
 
 
 def equivalents():
@@ -263,10 +362,11 @@ def report(units, workdir, ids=None):
         ident = row[0]
         path = verdict_path(workdir, ident)
         verdict = open(path).read().strip() if os.path.exists(path) else "not run"
-        if verdict == "SURVIVED" and ident in known:
-            verdict = f"survived, {known[ident]}"
+        outcome = verdict.split(";")[0]
+        if outcome == "SURVIVED" and ident in known:
+            verdict = f"survived, {known[ident]}" + verdict[len(outcome):]
         else:
-            survivors += verdict != "killed"
+            survivors += not outcome.startswith("killed")
         print(f"{ident}: {verdict}")
     print(f"mutants: {len(rows) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0

@@ -4,11 +4,13 @@ DCE_SOURCES := rtl/lip_pkg.sv rtl/if/lip_pass_if.sv rtl/if/lip_raw_if.sv rtl/if/
 	-f rtl/common/files.f -f rtl/dce/files.f -f rtl/dce/chk.f dv/unit/dce/tb_dce.sv
 DCE_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/dce/*)
 
-.PHONY: build-dce test-dce test-dce-rd test-dce-cs
+.PHONY: build-dce test-dce build-dce-rd build-dce-cs test-dce-rd test-dce-cs
 UNIT_TESTS += test-dce
 DCE_BINS := $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs
 UNIT_BINS += $(DCE_BINS)
 build-dce: $(DCE_BINS)
+build-dce-rd: $(DCE_BUILD)/Vtb_dce
+build-dce-cs: $(DCE_BUILD)/Vtb_dce_cs
 test-dce: test-dce-rd test-dce-cs
 
 $(DCE_BUILD)/Vtb_dce: $(DCE_DEPS)

@@ -7,11 +7,13 @@ PHGEN_SOURCES := rtl/lip_pkg.sv rtl/tables/lip_sincos_pkg.sv \
 	dv/unit/phgen/phgen_ref.c dv/unit/phgen/phgen_cs_ref.c dv/model/lip_fp.c
 PHGEN_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/phgen/*)
 
-.PHONY: build-phgen test-phgen test-phgen-rd test-phgen-cs
+.PHONY: build-phgen test-phgen build-phgen-rd build-phgen-cs test-phgen-rd test-phgen-cs
 UNIT_TESTS += test-phgen
 PHGEN_BINS := $(PHGEN_BUILD)/tb_phgen $(PHGEN_CS_BUILD)/tb_phgen
 UNIT_BINS += $(PHGEN_BINS)
 build-phgen: $(PHGEN_BINS)
+build-phgen-rd: $(PHGEN_BUILD)/tb_phgen
+build-phgen-cs: $(PHGEN_CS_BUILD)/tb_phgen
 test-phgen: test-phgen-rd test-phgen-cs
 
 $(PHGEN_BUILD)/tb_phgen: $(PHGEN_DEPS)

@@ -4,11 +4,13 @@ ROUTE_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_pass_if.sv \
 	$(shell cat rtl/route/files.f) dv/unit/route/tb_route.sv
 ROUTE_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/route/*)
 
-.PHONY: build-route test-route test-route-rd test-route-cs
+.PHONY: build-route test-route build-route-rd build-route-cs test-route-rd test-route-cs
 UNIT_TESTS += test-route
 ROUTE_BINS := $(ROUTE_BUILD)/tb_route $(ROUTE_BUILD)-cs/tb_route
 UNIT_BINS += $(ROUTE_BINS)
 build-route: $(ROUTE_BINS)
+build-route-rd: $(ROUTE_BUILD)/tb_route
+build-route-cs: $(ROUTE_BUILD)-cs/tb_route
 test-route: test-route-rd test-route-cs
 
 $(ROUTE_BUILD)/tb_route: $(ROUTE_DEPS)

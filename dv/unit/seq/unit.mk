@@ -4,11 +4,13 @@ SEQ_SOURCES := rtl/lip_pkg.sv rtl/if/lip_job_if.sv rtl/if/lip_pass_if.sv rtl/if/
 	rtl/if/lip_ingest_if.sv $(shell cat rtl/seq/files.f rtl/seq/chk.f) dv/unit/seq/tb_seq.sv
 SEQ_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/seq/*)
 
-.PHONY: build-seq test-seq test-seq-rd test-seq-cs
+.PHONY: build-seq test-seq build-seq-rd build-seq-cs test-seq-rd test-seq-cs
 UNIT_TESTS += test-seq
 SEQ_BINS := $(SEQ_BUILD)/tb_seq $(SEQ_BUILD)-cs/tb_seq
 UNIT_BINS += $(SEQ_BINS)
 build-seq: $(SEQ_BINS)
+build-seq-rd: $(SEQ_BUILD)/tb_seq
+build-seq-cs: $(SEQ_BUILD)-cs/tb_seq
 test-seq: test-seq-rd test-seq-cs
 
 $(SEQ_BUILD)/tb_seq: $(SEQ_DEPS)

@@ -6,11 +6,13 @@ SPMUL_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_phasor_if.sv 
 	dv/unit/spmul/tb_spmul.sv dv/unit/spmul/spmul_dpi.c dv/model/lip_fp.c
 SPMUL_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/spmul/*)
 
-.PHONY: build-spmul test-spmul test-spmul-rd test-spmul-cs
+.PHONY: build-spmul test-spmul build-spmul-rd build-spmul-cs test-spmul-rd test-spmul-cs
 UNIT_TESTS += test-spmul
 SPMUL_BINS := $(SPMUL_BUILD)/tb_spmul $(SPMUL_CS_BUILD)/tb_spmul
 UNIT_BINS += $(SPMUL_BINS)
 build-spmul: $(SPMUL_BINS)
+build-spmul-rd: $(SPMUL_BUILD)/tb_spmul
+build-spmul-cs: $(SPMUL_CS_BUILD)/tb_spmul
 test-spmul: test-spmul-rd test-spmul-cs
 
 $(SPMUL_BUILD)/tb_spmul: $(SPMUL_DEPS)
