@@ -67,6 +67,14 @@ Testbenches
      - C model at every pass boundary (step flag), float64 path for SQNR and
        image measures
 
+Every unit testbench closes with a line of the form ``N passed, N failed``
+and has a cycle watchdog at about four times the cycles of its plain run, so
+a hung run ends as a failed check. ``+watchdog=N`` sets another limit, and
+the slow options raise it with the length of the run. ``+stop_on_fail`` ends
+the run at the first failed check. The checks are the same as in the plain
+run, and the planted-bug rows use it so that a killed row costs only the
+cycles up to its first failure.
+
 Features and tests
 ------------------
 

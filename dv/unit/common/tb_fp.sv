@@ -445,4 +445,30 @@ module tb_fp;
     $finish;
   end
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = 64'd1_400_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (errors != 0)) begin
+      $display("%0d passed, %0d failed", add_done + mul_done + cmul_done + real_done + i2f_done - errors, errors);
+      $fatal(1, "fp: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("%0d passed, %0d failed", add_done + mul_done + cmul_done + real_done + i2f_done - errors, errors + 1);
+      $fatal(1, "fp: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("fp: %0d cycles", watchdog_count);
+
 endmodule

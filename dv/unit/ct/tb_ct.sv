@@ -1088,4 +1088,30 @@ module tb_ct #(
     reset_test("S2 reset in mid-pass", PASS_S2, 2500);
   endtask
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = (BUILD == BUILD_CS) ? 64'd9_000_000 : 64'd1_200_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (errors != 0 || failed != 0)) begin
+      $display("tb_ct: %0d passed, %0d failed", passed, failed + (errors != 0));
+      $fatal(1, "tb_ct: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("tb_ct: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_ct: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("tb_ct: %0d cycles", watchdog_count);
+
 endmodule

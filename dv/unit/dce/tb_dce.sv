@@ -546,4 +546,32 @@ module tb_dce #(
     $finish;
   end
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = 64'd24_000_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    // The slow runs are far longer than the plain one
+    if ($test$plusargs("slow")) watchdog_limit *= 64;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (failed != 0)) begin
+      $display("dce (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed);
+      $fatal(1, "dce: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("dce (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed + 1);
+      $fatal(1, "dce: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("dce: %0d cycles", watchdog_count);
+
 endmodule

@@ -468,4 +468,32 @@ module tb_fft #(
     $fatal(1, "lip_fft unit test timed out");
   end
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = 64'd3_000_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    // The slow runs are far longer than the plain one
+    if ($test$plusargs("slow")) watchdog_limit *= 64;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (failed != 0)) begin
+      $display("lip_fft: %0d passed, %0d failed", passed, failed);
+      $fatal(1, "lip_fft: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("lip_fft: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "lip_fft: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("lip_fft: %0d cycles", watchdog_count);
+
 endmodule

@@ -604,4 +604,32 @@ module tb_ingest #(
     $fatal(1, "tb_ingest timed out");
   end
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = CS ? 64'd6_000_000 : 64'd1_050_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    // The limit is sized for the default eight batches
+    watchdog_limit = watchdog_limit / 8 * longint'(batches > 8 ? batches : 8);
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (failed != 0)) begin
+      $display("tb_ingest (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed);
+      $fatal(1, "tb_ingest: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("tb_ingest (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed + 1);
+      $fatal(1, "tb_ingest: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("tb_ingest: %0d cycles", watchdog_count);
+
 endmodule

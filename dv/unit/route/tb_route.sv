@@ -551,4 +551,30 @@ module tb_route #(
     $finish;
   end
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = 64'd100_000_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (errors != 0)) begin
+      $display("route: %0d passed, %0d failed", checks - errors, errors);
+      $fatal(1, "route: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("route: %0d passed, %0d failed", checks - errors, errors + 1);
+      $fatal(1, "route: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("route: %0d cycles", watchdog_count);
+
 endmodule

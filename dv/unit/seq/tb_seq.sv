@@ -1083,4 +1083,30 @@ module tb_seq #(
     $fatal(1, "tb_seq: timeout");
   end
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = 64'd500_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (failed != 0)) begin
+      $display("tb_seq: %0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_seq: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("tb_seq: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_seq: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("tb_seq: %0d cycles", watchdog_count);
+
 endmodule

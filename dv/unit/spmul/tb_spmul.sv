@@ -464,4 +464,30 @@ module tb_spmul #(
     $fatal(1, "spmul: timeout");
   end
 
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (failed != 0)) begin
+      $display("spmul: %0d passed, %0d failed", passed, failed);
+      $fatal(1, "spmul: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("spmul: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "spmul: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("spmul: %0d cycles", watchdog_count);
+
 endmodule
