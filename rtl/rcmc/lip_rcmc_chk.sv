@@ -11,6 +11,7 @@ module lip_rcmc_chk
     input logic               rst_n,
     input logic               start,
     input logic               stop,
+    input logic               clear,
     input logic               active,
     input logic  [PAIR_W-1:0] line_pairs,
     input logic               in_valid,
@@ -147,6 +148,11 @@ module lip_rcmc_chk
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !stop_q && !end_q)
   else $error("%m: pass started while the pipeline clears");
 
+  // Outside reset the pipeline clears only in those two cycles
+  a_clear_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> stop_q || end_q)
+  else $error("%m: pipeline cleared without a stop or a pass end");
+
   // Pipeline invariants
   a_fill :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= FILL_W'(LIMIT))
@@ -207,6 +213,7 @@ bind lip_rcmc lip_rcmc_chk #(
     .rst_n        (rst_n),
     .start        (pass.ctl.start),
     .stop         (pass.ctl.stop),
+    .clear        (clear),
     .active       (active),
     .line_pairs   (line_pairs),
     .in_valid     (in.valid),

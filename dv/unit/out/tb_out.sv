@@ -669,7 +669,7 @@ module tb_out;
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd6_000_000;
+  localparam longint WATCHDOG_CYCLES = 64'd1_300_000;
   bit stop_on_fail;
   longint watchdog_limit;
   longint watchdog_count = 0;

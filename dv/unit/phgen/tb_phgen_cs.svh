@@ -106,6 +106,15 @@
       idle_violations++;
   end
 
+  // The CS build has no pass R or C, so it never offers a chirp sample, a
+  // pass C phasor or a shift word
+  int rd_port_violations = 0;
+
+  always @(posedge clk) begin
+    if (BUILD == BUILD_CS && rst_n && (chirp_bus.valid || phasor_bus.valid || shift_bus.valid))
+      rd_port_violations++;
+  end
+
   task automatic check_cs_beat(int lane, cplx_t phasor, index_t win_idx, logic last, tag_t tag);
     int line_len = 1 << cs_job.log2_nr;
     int bin = cs_received[lane] / line_len;
@@ -247,4 +256,7 @@
     test_pass_s2(job, 0, 1'b0, rate);
     test_pass_s2(job, 2100, 1'b1, rate);
     test_pass_s2(job, 0, 1'b0, rate);
+
+    check(rd_port_violations == 0, $sformatf(
+          "RD ports active in the CS build in %0d cycles", rd_port_violations));
   endtask

@@ -404,7 +404,7 @@ module tb_rcmc;
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd100_000_000;
+  localparam longint WATCHDOG_CYCLES = 64'd2_700_000;
   bit stop_on_fail;
   longint watchdog_limit;
   longint watchdog_count = 0;

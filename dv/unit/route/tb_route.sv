@@ -233,6 +233,15 @@ module tb_route #(
     end
   end
 
+  // The CS build drives them only in pass S2
+  always_ff @(posedge clk) begin
+    if (rst_n && BUILD == BUILD_CS && pass_bus.ctl.pass != PASS_S2 &&
+        (spmul_in2.valid || spmul_in3.valid)) begin
+      errors <= errors + 1;
+      $display("FAIL CS build drives a second or third multiplier lane outside pass S2");
+    end
+  end
+
   // Streams that pass C must leave alone
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -359,6 +359,14 @@
     run_pass_s2(256, 2, N, 1024);
     check_lanes_drained();
 
+    // Stop with every lane output held by backpressure, so the lanes drop
+    // valid beats that were never taken
+    out_ready_pct = 0;
+    run_s2_stop(200);
+    out_ready_pct = 60;
+    run_pass_s2(256, 2, N, 1024);
+    check_lanes_drained();
+
     run_s2_reset(300);
     run_pass_t(512, 256);
     run_pass_s2(512, 2, 512, 256);
