@@ -547,7 +547,7 @@ module tb_dce #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd24_000_000;
+  localparam longint WATCHDOG_CYCLES = 64'd18_000_000;
   bit stop_on_fail;
   longint watchdog_limit;
   longint watchdog_count = 0;

@@ -605,7 +605,7 @@ module tb_ingest #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = CS ? 64'd6_000_000 : 64'd1_050_000;
+  localparam longint WATCHDOG_CYCLES = CS ? 64'd1_200_000 : 64'd1_050_000;
   bit stop_on_fail;
   longint watchdog_limit;
   longint watchdog_count = 0;

@@ -561,7 +561,7 @@ module tb_route #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd100_000_000;
+  localparam longint WATCHDOG_CYCLES = 64'd500_000;
   bit stop_on_fail;
   longint watchdog_limit;
   longint watchdog_count = 0;

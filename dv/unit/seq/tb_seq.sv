@@ -1084,7 +1084,7 @@ module tb_seq #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd500_000;
+  localparam longint WATCHDOG_CYCLES = CS ? 64'd34_000 : 64'd48_000;
   bit stop_on_fail;
   longint watchdog_limit;
   longint watchdog_count = 0;

@@ -465,7 +465,7 @@ module tb_spmul #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = (BUILD == BUILD_CS) ? 64'd100_000 : 64'd2_000_000;
+  localparam longint WATCHDOG_CYCLES = (BUILD == BUILD_CS) ? 64'd100_000 : 64'd130_000;
   bit stop_on_fail;
   longint watchdog_limit;
   longint watchdog_count = 0;
