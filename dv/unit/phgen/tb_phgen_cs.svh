@@ -108,6 +108,15 @@
       idle_violations++;
   end
 
+  // The CS build has no pass R or C, so it never offers a chirp sample, a
+  // pass C phasor or a shift word
+  int rd_port_violations = 0;
+
+  always @(posedge clk) begin
+    if (BUILD == BUILD_CS && rst_n && (chirp_bus.valid || phasor_bus.valid || shift_bus.valid))
+      rd_port_violations++;
+  end
+
   task automatic check_cs_beat(int lane, cplx_t phasor, index_t win_idx, logic last, tag_t tag);
     int line_len = 1 << cs_job.log2_nr;
     int bin = cs_received[lane] / line_len;
@@ -265,4 +274,7 @@
     $display("pass S2: %0d of 16 bins with P1 saturated", cs_saturated_bins);
     check(cs_saturated_bins > 0 && cs_saturated_bins < 16, $sformatf(
           "pass S2: %0d of 16 bins with P1 saturated", cs_saturated_bins));
+
+    check(rd_port_violations == 0, $sformatf(
+          "RD ports active in the CS build in %0d cycles", rd_port_violations));
   endtask

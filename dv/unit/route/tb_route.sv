@@ -233,6 +233,15 @@ module tb_route #(
     end
   end
 
+  // The CS build drives them only in pass S2
+  always_ff @(posedge clk) begin
+    if (rst_n && BUILD == BUILD_CS && pass_bus.ctl.pass != PASS_S2 &&
+        (spmul_in2.valid || spmul_in3.valid)) begin
+      errors <= errors + 1;
+      $display("FAIL CS build drives a second or third multiplier lane outside pass S2");
+    end
+  end
+
   // Streams that pass C must leave alone
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -550,5 +559,31 @@ module tb_route #(
     if (errors != 0) $fatal(1, "route failed");
     $finish;
   end
+
+  // First-failure stop and cycle watchdog
+  localparam longint WATCHDOG_CYCLES = 64'd500_000;
+  bit stop_on_fail;
+  longint watchdog_limit;
+  longint watchdog_count = 0;
+
+  initial begin
+    stop_on_fail = $test$plusargs("stop_on_fail");
+    watchdog_limit = WATCHDOG_CYCLES;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (stop_on_fail && (errors != 0)) begin
+      $display("route: %0d passed, %0d failed", checks - errors, errors);
+      $fatal(1, "route: stopped at the first failed check");
+    end
+    if (watchdog_count == watchdog_limit) begin
+      $display("route: %0d passed, %0d failed", checks - errors, errors + 1);
+      $fatal(1, "route: watchdog expired after %0d cycles", watchdog_limit);
+    end
+  end
+
+  final $display("route: %0d cycles", watchdog_count);
 
 endmodule
