@@ -1,7 +1,9 @@
 // lip_route with flat ports for the layout flow
 module lip_route_pnr
   import lip_pkg::*;
-(
+#(
+    parameter int BUILD = BUILD_RD
+) (
     input logic clk,
     input logic rst_n,
 
@@ -72,6 +74,34 @@ module lip_route_pnr
     input logic spmul_out_eop,
     input tag_t spmul_out_tag,
 
+    // lip_spmul lane 2 (CS build)
+    output logic spmul_in2_valid,
+    input logic spmul_in2_ready,
+    output cplx_t [0:0] spmul_in2_data,
+    output logic spmul_in2_last,
+    output logic spmul_in2_eop,
+    output tag_t spmul_in2_tag,
+    input logic spmul_out2_valid,
+    output logic spmul_out2_ready,
+    input cplx_t [0:0] spmul_out2_data,
+    input logic spmul_out2_last,
+    input logic spmul_out2_eop,
+    input tag_t spmul_out2_tag,
+
+    // lip_spmul lane 3 (CS build)
+    output logic spmul_in3_valid,
+    input logic spmul_in3_ready,
+    output cplx_t [0:0] spmul_in3_data,
+    output logic spmul_in3_last,
+    output logic spmul_in3_eop,
+    output tag_t spmul_in3_tag,
+    input logic spmul_out3_valid,
+    output logic spmul_out3_ready,
+    input cplx_t [0:0] spmul_out3_data,
+    input logic spmul_out3_last,
+    input logic spmul_out3_eop,
+    input tag_t spmul_out3_tag,
+
     // lip_phgen table
     output logic phgen_table_valid,
     input logic phgen_table_ready,
@@ -123,6 +153,10 @@ module lip_route_pnr
   lip_stream_if #(.LANES(1)) fft1_out ();
   lip_stream_if #(.LANES(2)) spmul_in ();
   lip_stream_if #(.LANES(2)) spmul_out ();
+  lip_stream_if #(.LANES(1)) spmul_in2 ();
+  lip_stream_if #(.LANES(1)) spmul_out2 ();
+  lip_stream_if #(.LANES(1)) spmul_in3 ();
+  lip_stream_if #(.LANES(1)) spmul_out3 ();
   lip_stream_if #(.LANES(1)) phgen_table ();
   lip_stream_if #(.LANES(1)) phgen_chirp ();
   lip_stream_if #(.LANES(2)) rcmc_in ();
@@ -187,6 +221,34 @@ module lip_route_pnr
   assign spmul_out.tag = spmul_out_tag;
   assign spmul_out_ready = spmul_out.ready;
 
+  assign spmul_in2_valid = spmul_in2.valid;
+  assign spmul_in2_data = spmul_in2.data;
+  assign spmul_in2_last = spmul_in2.last;
+  assign spmul_in2_eop = spmul_in2.eop;
+  assign spmul_in2_tag = spmul_in2.tag;
+  assign spmul_in2.ready = spmul_in2_ready;
+
+  assign spmul_out2.valid = spmul_out2_valid;
+  assign spmul_out2.data = spmul_out2_data;
+  assign spmul_out2.last = spmul_out2_last;
+  assign spmul_out2.eop = spmul_out2_eop;
+  assign spmul_out2.tag = spmul_out2_tag;
+  assign spmul_out2_ready = spmul_out2.ready;
+
+  assign spmul_in3_valid = spmul_in3.valid;
+  assign spmul_in3_data = spmul_in3.data;
+  assign spmul_in3_last = spmul_in3.last;
+  assign spmul_in3_eop = spmul_in3.eop;
+  assign spmul_in3_tag = spmul_in3.tag;
+  assign spmul_in3.ready = spmul_in3_ready;
+
+  assign spmul_out3.valid = spmul_out3_valid;
+  assign spmul_out3.data = spmul_out3_data;
+  assign spmul_out3.last = spmul_out3_last;
+  assign spmul_out3.eop = spmul_out3_eop;
+  assign spmul_out3.tag = spmul_out3_tag;
+  assign spmul_out3_ready = spmul_out3.ready;
+
   assign phgen_table_valid = phgen_table.valid;
   assign phgen_table_data = phgen_table.data;
   assign phgen_table_last = phgen_table.last;
@@ -222,7 +284,9 @@ module lip_route_pnr
   assign out_in_tag = out_in.tag;
   assign out_in.ready = out_in_ready;
 
-  lip_route u_route (
+  lip_route #(
+      .BUILD(BUILD)
+  ) u_route (
       .clk(clk),
       .rst_n(rst_n),
       .pass(pass),
@@ -234,6 +298,10 @@ module lip_route_pnr
       .fft1_out(fft1_out),
       .spmul_in(spmul_in),
       .spmul_out(spmul_out),
+      .spmul_in2(spmul_in2),
+      .spmul_out2(spmul_out2),
+      .spmul_in3(spmul_in3),
+      .spmul_out3(spmul_out3),
       .phgen_table(phgen_table),
       .phgen_chirp(phgen_chirp),
       .rcmc_in(rcmc_in),
