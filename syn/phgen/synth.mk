@@ -16,13 +16,17 @@ $(PHGEN_SYN_DIR)/lib/%.lib: $(PHGEN_SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
 	gunzip -c $< > $@
 
-# One run per unit, lip_phgen_syn and lip_spmul_syn
+# One run per unit. lip_spmul is synthesized through its layout wrapper, so
+# both flows flatten its ports the same way.
+PHGEN_SYN_WRAPPERS := syn/phgen/lip_phgen_syn.sv syn/pnr/wrap/lip_spmul_pnr.sv
+
 synth-phgen: $(PHGEN_SYN_LIBS)
-	@for unit in phgen spmul; do \
+	@for wrapper in $(PHGEN_SYN_WRAPPERS); do \
+		top=$$(basename $$wrapper .sv); unit=$$(echo $$top | cut -d_ -f2); \
 		dir=$(PHGEN_SYN_DIR)/$$unit; mkdir -p $$dir; \
-		$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_$${unit}_syn SYN_FLISTS=rtl/$$unit/files.f \
+		$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=$$top SYN_WRAPPER=$$wrapper SYN_FLISTS=rtl/$$unit/files.f \
 			yosys -q -l $$dir/yosys.log -c syn/phgen/synth.tcl || exit 1; \
-		$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_$${unit}_syn \
+		$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=$$top \
 			sta -no_init -exit syn/phgen/sta.tcl > $$dir/timing.txt || exit 1; \
 		echo "lip_$$unit: $$(grep -m1 'worst slack' $$dir/timing.txt) ps," \
 			"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"; \
@@ -31,7 +35,8 @@ synth-phgen: $(PHGEN_SYN_LIBS)
 # One chirp scaling geometry engine of the CS build
 synth-phgen-cs: $(PHGEN_SYN_LIBS)
 	@dir=$(PHGEN_SYN_DIR)/cs-geo; mkdir -p $$dir; \
-	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_syn SYN_FLISTS=rtl/phgen/files.f \
+	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_syn \
+		SYN_WRAPPER=syn/phgen/lip_phgen_cs_geo_syn.sv SYN_FLISTS=rtl/phgen/files.f \
 		yosys -q -l $$dir/yosys.log -c syn/phgen/synth.tcl || exit 1; \
 	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_syn \
 		sta -no_init -exit syn/phgen/sta.tcl > $$dir/timing.txt || exit 1; \

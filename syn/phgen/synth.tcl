@@ -25,7 +25,7 @@ foreach list [concat rtl/common/files.f $::env(SYN_FLISTS)] {
   }
   close $f
 }
-lappend sources $root/syn/phgen/${top}.sv
+lappend sources $root/$::env(SYN_WRAPPER)
 
 read_slang -D LIP_ASAP7 -D SYNTHESIS --top $top -G LOG2_N=$log2_n {*}$sources
 
