@@ -21,9 +21,10 @@ $(CTRCMC_SYN_DIR)/lib/%.lib: $(CTRCMC_SYN_LIB_DIR)/%.lib.gz
 synth-ctrcmc: $(CTRCMC_SYN_LIBS)
 	@for unit in $(CTRCMC_SYN_UNITS); do \
 		dir=$(CTRCMC_SYN_DIR)/log2n$(CTRCMC_SYN_LOG2_N)/$$unit; mkdir -p $$dir; \
-		$(CTRCMC_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_$${unit}_syn SYN_FLIST=rtl/$$unit/files.f \
+		top=lip_$${unit}_syn; test -f syn/ctrcmc/$$top.sv || top=lip_$${unit}_pnr; \
+		$(CTRCMC_SYN_ENV) SYN_DIR=$$dir SYN_TOP=$$top SYN_FLIST=rtl/$$unit/files.f \
 			yosys -q -l $$dir/yosys.log -c syn/ctrcmc/synth.tcl || exit 1; \
-		$(CTRCMC_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_$${unit}_syn \
+		$(CTRCMC_SYN_ENV) SYN_DIR=$$dir SYN_TOP=$$top \
 			sta -no_init -exit syn/ctrcmc/sta.tcl > $$dir/timing.txt || exit 1; \
 		echo "lip_$$unit: $$(grep -m1 'worst slack' $$dir/timing.txt)," \
 			"$$(grep -m1 ' cells$$' $$dir/stat.txt | awk '{print $$1, "cells"}')"; \

@@ -23,7 +23,12 @@ foreach list [list rtl/common/files.f $::env(SYN_FLIST)] {
   }
   close $f
 }
-lappend sources $root/syn/ctrcmc/${top}.sv
+# A unit without a wrapper of its own here is read through its layout wrapper
+set wrapper $root/syn/ctrcmc/${top}.sv
+if {![file exists $wrapper]} {
+  set wrapper $root/syn/pnr/wrap/${top}.sv
+}
+lappend sources $wrapper
 
 # Only lip_ct has a build parameter
 set build_args {}

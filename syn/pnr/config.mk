@@ -6,12 +6,16 @@ export PLATFORM = asap7
 export DESIGN_NAME = lip_$(PNR_UNIT)_pnr
 export DESIGN_NICKNAME = lip_$(PNR_UNIT)
 
+# A part of a unit (fft_stage, rcmc_lane, phgen_geo, out_power) is read from
+# the file list of its unit
+PNR_GROUP := $(firstword $(subst _, ,$(PNR_UNIT)))
+
 # Sources
 # The guard on $(1) is needed because the flow expands every variable once.
 pnr_flist = $(if $(1),$(foreach entry,$(shell sed -e 's/^-f /-f:/' $(PNR_ROOT)/$(1)),$(if $(filter -f:%,$(entry)),$(call pnr_flist,$(patsubst -f:%,%,$(entry))),$(entry))))
 PNR_SOURCES := rtl/lip_pkg.sv $(call pnr_flist,rtl/tables/files.f) \
 	$(patsubst $(PNR_ROOT)/%,%,$(sort $(wildcard $(PNR_ROOT)/rtl/if/*.sv))) \
-	$(call pnr_flist,rtl/common/files.f) $(call pnr_flist,rtl/$(PNR_UNIT)/files.f) \
+	$(call pnr_flist,rtl/common/files.f) $(call pnr_flist,rtl/$(PNR_GROUP)/files.f) \
 	syn/pnr/wrap/lip_$(PNR_UNIT)_pnr.sv
 export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(filter-out %_chk.sv %_bind.sv,$(PNR_SOURCES)))
 export VERILOG_DEFINES = -D LIP_ASAP7
@@ -23,8 +27,11 @@ PNR_LOG2_N_seq = 14
 PNR_LOG2_N_axi = 14
 PNR_LOG2_N_route = 14
 PNR_LOG2_N ?= $(or $(PNR_LOG2_N_$(PNR_UNIT)),10)
-ifneq ($(filter-out axi route,$(PNR_UNIT)),)
-export VERILOG_TOP_PARAMS = LOG2_N $(PNR_LOG2_N)
+
+# The FFT stage is the largest one with a twiddle multiply at that size
+PNR_PARAMS_fft_stage = M $(shell echo $$(($(PNR_LOG2_N) - 2)))
+ifneq ($(filter-out axi route rcmc_lane phgen_geo,$(PNR_UNIT)),)
+export VERILOG_TOP_PARAMS = LOG2_N $(PNR_LOG2_N) $(PNR_PARAMS_$(PNR_UNIT))
 endif
 
 # Synthesis

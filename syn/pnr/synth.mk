@@ -5,7 +5,7 @@ PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_UNIT)
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk \
 	PNR_UNIT=$(PNR_UNIT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-check pnr-clean
+.PHONY: pnr pnr-check pnr-clean pnr-synth pnr-elab
 
 pnr:
 	@mkdir -p $(PNR_DIR)
@@ -23,6 +23,32 @@ pnr-check:
 
 pnr-clean:
 	rm -rf $(PNR_DIR)
+
+# The flow's synthesis step alone, for the cell count of a unit or part
+pnr-synth:
+	@mkdir -p $(PNR_DIR)
+	@$(PNR_FLOW) synth > $(PNR_DIR)/synth.log 2>&1 || { tail -30 $(PNR_DIR)/synth.log; echo "pnr $(PNR_UNIT): synthesis failed"; exit 1; }
+	@stat=$(PNR_DIR)/reports/asap7/lip_$(PNR_UNIT)/base/synth_stat.txt; \
+	cells=$$(awk '/ cells$$/ {print $$1; exit}' $$stat 2>/dev/null); \
+	test -n "$$cells" || { echo "pnr $(PNR_UNIT): no cell count in $$stat"; exit 1; }; \
+	echo "pnr $(PNR_UNIT): $$cells cells after synthesis"
+
+# Every layout wrapper elaborated by slang against the current RTL, with the
+# flow's own file list and parameters
+PNR_WRAPPED = $(patsubst syn/pnr/wrap/lip_%_pnr.sv,%,$(wildcard syn/pnr/wrap/lip_*_pnr.sv))
+
+pnr-elab:
+	@failed=0; for unit in $(PNR_WRAPPED); do \
+		vars=$$($(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk \
+			PNR_UNIT=$$unit WORK_HOME=$(BUILD_DIR)/pnr/$$unit print-VERILOG_FILES print-VERILOG_TOP_PARAMS); \
+		files=$$(echo "$$vars" | sed -n 's/^VERILOG_FILES: //p'); \
+		params=$$(echo "$$vars" | sed -n 's/^VERILOG_TOP_PARAMS: //p' | awk '{for (i = 1; i < NF; i += 2) printf "-G %s=%s ", $$i, $$(i + 1)}'); \
+		if slang -D LIP_ASAP7 --top lip_$${unit}_pnr $$params $$files -f rtl/common/macro_models/files.f --quiet; then \
+			echo "pnr-elab $$unit: elaborated $$params"; \
+		else \
+			echo "pnr-elab $$unit: FAILED"; failed=1; \
+		fi; \
+	done; exit $$failed
 
 # Gate-level reset check of a unit netlist from the flow's synthesis
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)

@@ -1,8 +1,8 @@
-// lip_rcmc with flat ports, for timing the unit alone
-module lip_rcmc_syn
+// lip_rcmc with flat ports for the layout flow
+module lip_rcmc_pnr
   import lip_pkg::*;
 #(
-    parameter int LOG2_N = 10
+    parameter int LOG2_N = LOG2_N_MAX
 ) (
     input  logic             clk,
     input  logic             rst_n,

@@ -1,0 +1,34 @@
+// One lip_fft stage with its delay line, for the layout flow
+module lip_fft_stage_pnr
+  import lip_pkg::*;
+#(
+    parameter int LOG2_N = LOG2_N_MAX,
+    parameter int M = LOG2_N_MAX - 2
+) (
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   flush,
+    input  logic   en,
+    input  logic   load,
+    input  log2n_t log2_n,
+    input  logic   inverse,
+    input  cplx_t  x,
+    output cplx_t  y
+);
+
+  lip_fft_stage #(
+      .LOG2_N(LOG2_N),
+      .M(M)
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .en(en),
+      .load(load),
+      .log2_n(log2_n),
+      .inverse(inverse),
+      .x(x),
+      .y(y)
+  );
+
+endmodule
