@@ -26,11 +26,10 @@ finish=$logs/6_report.json
 route=$logs/5_2_route.json
 signoff=$logs/7_signoff.log
 
-echo "pnr $PNR_UNIT: cells $(metric finish__design__instance__count__stdcell "$finish")," \
-  "macros $(metric finish__design__instance__count__macros "$finish")," \
-  "area $(metric finish__design__instance__area "$finish") um2," \
-  "wall time $(cat "$PNR_DIR/wall_seconds" 2>/dev/null) s"
-
+need "cells" "$(metric finish__design__instance__count__stdcell "$finish")" "> 0"
+need "macros" "$(metric finish__design__instance__count__macros "$finish")" ">= 0"
+need "area (um2)" "$(metric finish__design__instance__area "$finish")" "> 0"
+need "wall time (s)" "$(cat "$PNR_DIR/wall_seconds" 2>/dev/null)" "> 0"
 need "router DRC violations" "$(metric detailedroute__route__drc_errors "$route")" "== 0"
 need "unrouted nets" "$(awk '/^signoff .* unrouted /{print $4}' "$signoff" 2>/dev/null)" "== 0"
 for corner in WC BC; do
