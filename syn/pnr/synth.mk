@@ -63,3 +63,46 @@ gls-%:
 		|| { cat $(BUILD_DIR)/gls-$*/iverilog.log; exit 1; }
 	vvp -n $(BUILD_DIR)/gls-$*/sim.vvp | tee $(BUILD_DIR)/gls-$*/sim.log
 	@grep -q "gls: [0-9]* passed, 0 failed" $(BUILD_DIR)/gls-$*/sim.log
+
+# Gate-level runs of the whole RD block, synthesized by make synth-rd at the
+# smallest size that runs a legal job (256 x 256). The largest datapath units
+# stay at RTL, because the whole netlist does not fit in memory in either
+# simulator.
+GLS_LOG2_N ?= 8
+GLS_RTL_UNITS ?= fft0 fft1 rcmc phgen out
+GLS_SYNTH_DIR = $(BUILD_DIR)/synth/rd-log2n$(GLS_LOG2_N)
+GLS_MACROS = $(wildcard rtl/common/macro_models/fake*.sv)
+GLS_TOP_DIR = $(BUILD_DIR)/gls-top
+GLS_TB_BIN = $(GLS_TOP_DIR)/Vtb_top
+
+.PHONY: gls-top-reset gls-top-chain
+
+$(GLS_SYNTH_DIR)/summary.txt: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f)
+	$(MAKE) --no-print-directory synth-rd SYNTH_LOG2_N=$(GLS_LOG2_N) SYNTH_JOBS=2
+
+$(GLS_TOP_DIR)/gates_flat.v: $(GLS_SYNTH_DIR)/summary.txt syn/pnr/gls/split.tcl
+	@mkdir -p $(GLS_TOP_DIR)
+	GLS_SYNTH_DIR=$(GLS_SYNTH_DIR) GLS_DIR=$(GLS_TOP_DIR) GLS_RTL_UNITS="$(GLS_RTL_UNITS)" \
+		GLS_MACROS="$(GLS_MACROS)" GLS_CELL_LIBS="$(SYNTH_LIBS)" \
+		yosys -q -l $(GLS_TOP_DIR)/split.log -c syn/pnr/gls/split.tcl
+
+# Started from X in Icarus, with the memory and digitizers idle
+gls-top-reset: $(GLS_TOP_DIR)/gates_flat.v
+	iverilog -g2012 -DGLS_LOG2_N=$(GLS_LOG2_N) -o $(GLS_TOP_DIR)/reset.vvp -s lip_top_gls_tb $(GLS_CELLS) \
+		$(GLS_MACROS) $(GLS_TOP_DIR)/rtl_units.v $$(cat $(GLS_TOP_DIR)/gate_files.txt) \
+		syn/pnr/gls/lip_top_gls_tb.sv 2> $(GLS_TOP_DIR)/iverilog.log \
+		|| { cat $(GLS_TOP_DIR)/iverilog.log; exit 1; }
+	vvp -n $(GLS_TOP_DIR)/reset.vvp | tee $(GLS_TOP_DIR)/reset.log
+	@grep -q "lip_top gls: [1-9][0-9]* passed, 0 failed" $(GLS_TOP_DIR)/reset.log
+
+# The top-level testbench on the netlist. The netlist's lip_top has no
+# parameters left, so the testbench's BUILD override is let through. The
+# C++ is built at -O0, because at -O2 it would compile for hours.
+$(GLS_TB_BIN): $(GLS_TOP_DIR)/gates_flat.v $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB)
+	$(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 -Wno-PINNOTFOUND --timescale 1ns/1ps --top-module tb_top -GBuild=0 \
+		-Mdir $(GLS_TOP_DIR)/obj -o $(GLS_TB_BIN) -Idv/top $(GLS_MACROS) $(GLS_TOP_DIR)/rtl_units.v \
+		$(GLS_TOP_DIR)/gates_flat.v $(TB_SV) $(TB_LIB) -LDFLAGS -lm
+
+gls-top-chain: $(GLS_TB_BIN)
+	cd $(GLS_TOP_DIR) && set -o pipefail && \
+		$(GLS_TB_BIN) $(SIM_ARGS) +verilator+seed+14 +test=preload +seed=14 +size=$(GLS_LOG2_N) | tee chain.log
