@@ -54,10 +54,14 @@ Unit layout
 ``asap7``) from synthesis to the final report for one unit. Each unit has a
 thin wrapper in ``syn/pnr/wrap/lip_<unit>_pnr.sv`` that turns its interface
 ports into flat ports, one per interface signal, named
-``<interface>_<signal>``. The wrapper holds no logic. The flow runs with
-``NUM_CORES = 2`` unless ``PNR_CORES`` says otherwise, and only one layout run
-may be active on a machine at a time. The work area is
-``build/pnr/<unit>/``, and the flow's console output is in ``flow.log``
+``<interface>_<signal>``. The wrapper holds no logic. ``make synth-phgen``
+and ``make synth-ctrcmc`` read ``lip_spmul`` and ``lip_rcmc`` through these
+same wrappers, so the timing runs and the layouts see one set of ports.
+``make pnr-elab`` elaborates every wrapper with slang against the current
+RTL, using the file list and parameters that the flow itself would use.
+The flow runs with ``NUM_CORES = 2`` unless ``PNR_CORES`` says otherwise,
+and only one layout run may be active on a machine at a time. The work area
+is ``build/pnr/<unit>/``, and the flow's console output is in ``flow.log``
 there.
 
 Datapath units are laid out at a reduced line length, because their RAMs
@@ -82,9 +86,42 @@ run at full size.
    * - ``route``
      - (none)
      - 30 %
-   * - ``ingest``, ``ct``, ``fft``, ``spmul``, ``phgen``, ``out``
+   * - ``ingest``, ``ct``, ``dce``, ``spmul``
      - 10
      - 45 %
+   * - ``fft``, ``rcmc``, ``phgen``, ``out`` and their parts
+     - 10
+     - 45 %
+
+A layout above about 60,000 cells does not fit in the 24 GB of our
+machines, and ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` are
+well above that at every size (see the results below). Their bulk is
+therefore laid out one part at a time, from the same ``config.mk`` and
+``constraint.sdc``. A part takes the file list of its unit, so
+``PNR_UNIT=fft_stage`` reads ``rtl/fft/files.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PNR_UNIT``
+     - Wrapped module
+     - Parameters
+   * - ``fft_stage``
+     - ``lip_fft_stage`` with its delay line
+     - ``LOG2_N`` 10, ``M`` 8 (the largest stage with a twiddle multiply)
+   * - ``rcmc_lane``
+     - ``lip_rcmc_fir``, one of the two interpolation lanes
+     - (none)
+   * - ``phgen_geo``
+     - ``lip_phgen_geo``, one geometry engine
+     - (none)
+   * - ``out_power``
+     - ``lip_out_power``, the detected power path
+     - ``LOG2_N`` 10
+
+``make pnr-synth PNR_UNIT=<unit>`` runs the flow's synthesis step alone and
+prints the cell count, which is the quickest way to see whether a unit or
+part fits.
 
 Units with a wide boundary are limited by their pins, not by their cells.
 ``lip_csr`` has about 2,900 ports for about 11,000 cells, and at 35 %
@@ -99,8 +136,10 @@ After the flow, the target reloads the final database with its extracted
 parasitics (``syn/pnr/report.tcl``) and reports the worst and total negative
 slack for setup and hold at each corner and the number of signal nets that
 have two or more pins but no wire. ``syn/pnr/check.sh`` then reads that
-report together with the flow's metrics and prints every value it read. The
-run passes only if all of the following hold:
+report together with the flow's metrics and prints every value it read
+(cells, macros, area, wall time, router violations, unrouted nets and the
+slack figures). A value that is missing from its report fails the run, as
+does a missing report. The run passes only if all of the following hold:
 
 * The detailed router reports no DRC violation.
 * No signal net is left unrouted.
@@ -154,8 +193,8 @@ builds its buffer tree during placement.
 There is no timing exception in the layout runs. The only one anywhere is
 the ``rst_n`` false path of the whole-block check described above.
 
-Gate-level reset check
-----------------------
+Gate-level simulation
+---------------------
 
 ``make gls-csr`` simulates the synthesized ``lip_csr`` netlist in Icarus with
 the PDK's Verilog cell models, whose flip-flops start at X. The testbench
@@ -166,6 +205,61 @@ in the first three cycles after reset and after one APB read. The read of
 the ID register must return ``LIP_ID``. The netlist comes from the synthesis
 step of ``make pnr PNR_UNIT=csr``, and the target runs that step alone if the
 netlist is missing.
+
+The whole block is checked on the netlist of ``make synth-rd`` at
+``LOG2_N = 8``, the smallest size that takes a legal job (256 by 256).
+Synthesis keeps the unit hierarchy, so ``lip_top`` is a small netlist that
+instantiates one netlist per unit. That netlist is about 1.56 million cells,
+and neither simulator can hold it on our machines. Icarus needs about
+11 kB per cell to compile the PDK cell models (652 MB for the 59,467 cells of
+``lip_spmul``), and Verilator about 30 kB per cell, or 14 kB once the cells
+are flattened onto their Liberty functions. We therefore keep the five
+largest datapath units (``lip_fft`` twice, ``lip_rcmc``, ``lip_phgen`` and
+``lip_out``, 1,281,785 cells together) at RTL. They are written back by Yosys
+from the same elaboration that was mapped, so their parameters and ports are
+exactly those of the netlist. Every other unit and the top level run as
+gates, which is 274,525 cells and includes every unit that drives a port of
+the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator and cell models
+     - What is checked
+   * - ``make gls-top-reset``
+     - Icarus, PDK Verilog models, flip-flops and RAM models start at X
+     - Inputs idle at zero and ``rst_n`` low for 16 cycles. From the third
+       cycle of reset every ready and valid output must be 0. After reset
+       every valid and ready, ``irq``, ``s_apb_pready``,
+       ``s_apb_pslverr``, ``m_axi_wlast`` and the AXI IDs and lengths must
+       be known in the 8 cycles after reset and in the 4 cycles after
+       reads of ``ID`` and ``BUILD``, which must return ``LIP_ID`` and
+       ``0x00000800``
+   * - ``make gls-top-chain``
+     - Verilator, cells flattened onto their Liberty functions, random
+       initial state
+     - The top-level test ``preload`` at 256 by 256, a random scene
+       through passes R, A, W, B, C and D with STEP set. Memory is compared
+       with the bit-true model at every pass boundary and the SQNR of the
+       image against the float64 model must reach 110 dB, as on RTL
+
+``GLS_RTL_UNITS`` sets which units stay at RTL and ``GLS_LOG2_N`` the size.
+Both targets run ``make synth-rd SYNTH_LOG2_N=8 SYNTH_JOBS=2`` first if the
+netlist is missing or older than the RTL, and ``syn/pnr/gls/split.tcl``
+writes the simulation netlists.
+
+The reset check fails. Every valid and ready output, ``irq``,
+``s_apb_pready``, ``s_apb_pslverr`` and ``m_axi_arid`` are known, every
+ready and valid output is low in reset, and both register reads return the
+right value (246 checks pass). ``m_axi_awid`` (bits 2:0), ``m_axi_awlen``,
+``m_axi_arlen`` and ``m_axi_wlast`` stay X in every cycle checked after
+reset (48 checks fail). They come from the payload registers of the
+``lip_skid`` buffers and the W path in ``lip_axi``, which have no reset, so
+they are X until the first transfer loads them. RTL simulation cannot show
+this because Verilator starts every register at a random 0 or 1. Icarus took
+22 minutes and 3.4 GB to compile this netlist and ``vvp`` 2.4 minutes and
+1.2 GB to run it, on a machine shared with other builds.
 
 Results
 -------
@@ -198,22 +292,139 @@ laid out to the end. A run on the current map (20,711 cells) passed global
 routing with +32.8 ps setup and +31.0 ps hold slack and was stopped in
 detailed routing.
 
+Every layout figure below was printed by ``make pnr PNR_UNIT=<unit>`` (the
+cells after clock tree and hold repair, the macros, the worst setup and hold
+slack at each corner, the router violations and the wall time). Cell counts
+of units that have not been laid out come from the synthesis step alone
+(``make pnr-synth PNR_UNIT=<unit>``) or from the reduced whole-block run
+(``make synth-rd SYNTH_LOG2_N=8``), as the last column says. The only
+layout so far is the ``lip_csr`` run on the earlier register map described
+above, with two threads on a shared machine.
+
 .. list-table::
    :header-rows: 1
 
-   * - Quantity
-     - Value
-   * - cells after clock tree and hold repair
-     - 16,606 (1,892 µm²)
-   * - router DRC violations, unrouted nets
-     - 0, 0
-   * - worst setup slack, WC and BC
-     - +132.0 ps and +621.3 ps, no negative slack
-   * - worst hold slack, WC and BC
-     - +56.7 ps and +26.9 ps, no negative slack
-   * - wall time
+   * - ``PNR_UNIT``
+     - ``LOG2_N``
+     - Cells
+     - Macros
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Router violations
+     - Wall time
+     - Printed by
+   * - ``csr``
+     - 14
+     - 16,606
+     - 0
+     - +132.0, +621.3
+     - +56.7, +26.9
+     - 0
      - 142 min
+     - ``make pnr PNR_UNIT=csr``
+``make pnr`` printed ``passed`` for the ``lip_csr`` run.
 
-``make pnr`` printed ``passed`` for this run. No other unit has been laid out.
+Cell counts of the units and parts that have not been laid out are below.
+Two of them come from the flow's own synthesis step at the layout size
+(``make pnr-synth PNR_UNIT=<unit>``), the others from the reduced
+whole-block run (``make synth-rd SYNTH_LOG2_N=8``), which maps each unit alone
+with the same libraries and RAM macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or part
+     - ``LOG2_N``
+     - Cells
+     - Macros
+     - Printed by
+PNR_SYNTH_ROWS
+   * - ``lip_rcmc``
+     - 8
+     - 371,075
+     - 0
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_phgen``
+     - 8
+     - 315,509
+     - 0
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_fft`` (each)
+     - 8
+     - 246,660 and 247,041
+     - 0
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_out``
+     - 8
+     - 101,500
+     - 26
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_seq``
+     - 8
+     - 72,393
+     - 0
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_ingest``
+     - 8
+     - 64,546
+     - 16
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_spmul``
+     - 8
+     - 59,467
+     - 2
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_ct``
+     - 8
+     - 37,668
+     - 16
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_dce``
+     - 8
+     - 14,839
+     - 2
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_csr``
+     - 8
+     - 12,453
+     - 0
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_axi``
+     - 8
+     - 11,778
+     - 5
+     - ``make synth-rd SYNTH_LOG2_N=8``
+   * - ``lip_route``
+     - 8
+     - 1,381
+     - 0
+     - ``make synth-rd SYNTH_LOG2_N=8``
+
+The same run linked the whole RD block at ``LOG2_N = 8`` (1,556,331 cells and
+67 macros, worst setup slack +203.2 ps inside a geometry engine of
+``lip_phgen``). ``lip_rcmc`` does not shrink with ``LOG2_N`` at all, and
+``lip_fft`` and ``lip_phgen`` shrink by less than a fifth from the full size.
+
 ``make gls-csr`` passed with 53 checks on the synthesized ``lip_csr`` of that
 same register map and has not been run on the current one.
+
+Not laid out
+~~~~~~~~~~~~
+
+The following have not been laid out:
+
+* ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
+  because each is above 100,000 cells at the smallest size. Their parts
+  (``fft_stage``, ``rcmc_lane``, ``phgen_geo``, ``out_power``) have wrappers
+  and have not been laid out yet.
+* ``lip_seq`` (72,393 cells) and ``lip_ingest`` (64,546 cells and 16 macros)
+  are above 60,000 cells as well and have no part wrappers. A layout of
+  either may not fit in memory.
+* ``lip_ct``, ``lip_dce`` and ``lip_spmul`` have wrappers that elaborate and
+  have not been laid out.
+* ``lip_route`` had a wrapper that no longer elaborated, because the CS
+  multiplier lanes 2 and 3 were missing from it. It has been fixed and has
+  not been laid out since.
+* ``lip_csr`` with the current register map, and ``lip_axi``, have not
+  finished a layout.
+* The CS build has no layout of any unit.

@@ -97,7 +97,7 @@ gls-top-reset: $(GLS_TOP_DIR)/gates_flat.v
 
 # The top-level testbench on the netlist. The netlist's lip_top has no
 # parameters left, so the testbench's BUILD override is let through. The
-# C++ is built at -O0, because at -O2 it would compile for hours.
+# C++ is built at -O0 to keep the compile of the gate netlist short.
 $(GLS_TB_BIN): $(GLS_TOP_DIR)/gates_flat.v $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB)
 	$(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 -Wno-PINNOTFOUND --timescale 1ns/1ps --top-module tb_top -GBuild=0 \
 		-Mdir $(GLS_TOP_DIR)/obj -o $(GLS_TB_BIN) -Idv/top $(GLS_MACROS) $(GLS_TOP_DIR)/rtl_units.v \
