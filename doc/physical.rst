@@ -119,6 +119,12 @@ therefore laid out one part at a time, from the same ``config.mk`` and
      - ``lip_out_power``, the detected power path
      - ``LOG2_N`` 10
 
+The flow stops synthesis when it infers a memory above
+``SYNTH_MEMORY_MAX_BITS`` (4,096 bits). The twiddle tables of
+``lip_fft_stage`` are inferred as two 256 by 32-bit memories at
+``LOG2_N = 10`` although they are constants that map to logic, so the limit
+is 8,192 bits for ``fft`` and ``fft_stage`` only.
+
 ``make pnr-synth PNR_UNIT=<unit>`` runs the flow's synthesis step alone and
 prints the cell count, which is the quickest way to see whether a unit or
 part fits.
@@ -255,11 +261,18 @@ ready and valid output is low in reset, and both register reads return the
 right value (246 checks pass). ``m_axi_awid`` (bits 2:0), ``m_axi_awlen``,
 ``m_axi_arlen`` and ``m_axi_wlast`` stay X in every cycle checked after
 reset (48 checks fail). They come from the payload registers of the
-``lip_skid`` buffers and the W path in ``lip_axi``, which have no reset, so
-they are X until the first transfer loads them. RTL simulation cannot show
+``lip_skid`` buffers on the AW, AR and W paths of ``lip_axi``, which have no
+reset, so they are X until the first transfer loads them. RTL simulation cannot show
 this because Verilator starts every register at a random 0 or 1. Icarus took
 22 minutes and 3.4 GB to compile this netlist and ``vvp`` 2.4 minutes and
 1.2 GB to run it, on a machine shared with other builds.
+
+``make gls-top-chain`` has not completed a run. Verilator took 6 CPU minutes
+and 3.8 GB to write 548 MB of C++ in 179 files for the mixed netlist, and
+with two compile jobs on the loaded machine only 2 of those files were
+compiled after 8 minutes, so the build was stopped. The test itself has not
+been run at 256 by 256 on RTL either, so it is not yet known that the
+``preload`` test passes at that size.
 
 Results
 -------

@@ -39,6 +39,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# The flow counts the twiddle tables of lip_fft_stage (two 256 x 32-bit
+# constant tables at LOG2_N 10) as memories. They map to logic, and every RAM
+# over 4,096 bits is a macro behind lip_ram_sp or lip_ram_1r1w.
+PNR_MEMORY_BITS_fft = 8192
+PNR_MEMORY_BITS_fft_stage = 8192
+export SYNTH_MEMORY_MAX_BITS = $(or $(PNR_MEMORY_BITS_$(PNR_UNIT)),4096)
+
 # RAM macros, black boxes in synthesis
 PNR_MACROS := $(notdir $(basename $(wildcard $(PNR_ROOT)/rtl/common/macro_models/fake*.sv)))
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
