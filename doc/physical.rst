@@ -337,11 +337,12 @@ above, with two threads on a shared machine.
      - ``make pnr PNR_UNIT=csr``
 ``make pnr`` printed ``passed`` for the ``lip_csr`` run.
 
-Cell counts of the units and parts that have not been laid out are below.
-Two of them come from the flow's own synthesis step at the layout size
-(``make pnr-synth PNR_UNIT=<unit>``), the others from the reduced
-whole-block run (``make synth-rd SYNTH_LOG2_N=8``), which maps each unit alone
-with the same libraries and RAM macros.
+The units and parts that have not been laid out are listed below with
+their cell counts, RAM macros included. The parts and ``lip_dce`` were
+counted by the flow's own synthesis step at the layout size
+(``make pnr-synth PNR_UNIT=<unit>``), the whole units by the reduced
+whole-block run (``make synth-rd SYNTH_LOG2_N=8``), which maps each unit
+alone with the same libraries and RAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -351,7 +352,26 @@ with the same libraries and RAM macros.
      - Cells
      - Macros
      - Printed by
-PNR_SYNTH_ROWS
+   * - ``out_power``
+     - 10
+     - 64,624
+     - 8
+     - ``make pnr-synth PNR_UNIT=out_power``
+   * - ``fft_stage``
+     - 10
+     - 33,774
+     - 2
+     - ``make pnr-synth PNR_UNIT=fft_stage``
+   * - ``phgen_geo``
+     - (none)
+     - 32,311
+     - 0
+     - ``make pnr-synth PNR_UNIT=phgen_geo``
+   * - ``dce``
+     - 10
+     - 26,448
+     - 8
+     - ``make pnr-synth PNR_UNIT=dce``
    * - ``lip_rcmc``
      - 8
      - 371,075
@@ -429,7 +449,8 @@ The following have not been laid out:
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   because each is above 100,000 cells at the smallest size. Their parts
   (``fft_stage``, ``rcmc_lane``, ``phgen_geo``, ``out_power``) have wrappers
-  and have not been laid out yet.
+  and have not been laid out yet. ``out_power`` is 64,624 cells after
+  synthesis, so it may not fit either.
 * ``lip_seq`` (72,393 cells) and ``lip_ingest`` (64,546 cells and 16 macros)
   are above 60,000 cells as well and have no part wrappers. A layout of
   either may not fit in memory.
