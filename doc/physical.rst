@@ -335,6 +335,7 @@ above, with two threads on a shared machine.
      - 0
      - 142 min
      - ``make pnr PNR_UNIT=csr``
+
 ``make pnr`` printed ``passed`` for the ``lip_csr`` run.
 
 The units and parts that have not been laid out are listed below with
