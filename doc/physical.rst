@@ -353,6 +353,11 @@ alone with the same libraries and RAM macros.
      - Cells
      - Macros
      - Printed by
+   * - ``rcmc_lane``
+     - (none)
+     - 98,960
+     - 0
+     - ``make pnr-synth PNR_UNIT=rcmc_lane``
    * - ``out_power``
      - 10
      - 64,624
@@ -450,8 +455,10 @@ The following have not been laid out:
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   because each is above 100,000 cells at the smallest size. Their parts
   (``fft_stage``, ``rcmc_lane``, ``phgen_geo``, ``out_power``) have wrappers
-  and have not been laid out yet. ``out_power`` is 64,624 cells after
-  synthesis, so it may not fit either.
+  and have not been laid out yet. ``rcmc_lane`` (98,960 cells) and
+  ``out_power`` (64,624 cells) are above 60,000 cells themselves, so an
+  interpolation lane would have to be split further (its 16 multipliers and
+  14 adders are the obvious cut) and the power path may not fit either.
 * ``lip_seq`` (72,393 cells) and ``lip_ingest`` (64,546 cells and 16 macros)
   are above 60,000 cells as well and have no part wrappers. A layout of
   either may not fit in memory.
