@@ -183,7 +183,8 @@ module lip_axi
   assign aw_in = '{id: source_id(aw_src), addr: src_aw_addr[aw_src], len: src_aw_len[aw_src]};
 
   lip_skid #(
-      .WIDTH($bits(aw_t))
+      .WIDTH($bits(aw_t)),
+      .RESET_OUT(1'b1)
   ) u_aw_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -242,7 +243,8 @@ module lip_axi
   assign ar_accept = rd_ct.ar_valid && rd_ct.ar_ready;
 
   lip_skid #(
-      .WIDTH($bits(ar_t))
+      .WIDTH($bits(ar_t)),
+      .RESET_OUT(1'b1)
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -94,7 +94,8 @@ module lip_axi_wdata
   end
 
   lip_skid #(
-      .WIDTH($bits(beat_entry_t))
+      .WIDTH($bits(beat_entry_t)),
+      .RESET_OUT(1'b1)
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),

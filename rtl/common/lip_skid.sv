@@ -1,7 +1,10 @@
 // Two-entry skid buffer. in_ready and every output come straight from
 // registers, so it breaks both the data and the backpressure paths.
+// RESET_OUT clears out_data in reset, where it drives a port that must be
+// known after reset (AXI IDs, lengths and last).
 module lip_skid #(
-    parameter int WIDTH = 32
+    parameter int WIDTH = 32,
+    parameter bit RESET_OUT = 1'b0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -35,7 +38,8 @@ module lip_skid #(
   end
 
   always_ff @(posedge clk) begin
-    if (load_out && (skid_valid || push)) out_data <= skid_valid ? skid_data : in_data;
+    if (RESET_OUT && !rst_n) out_data <= '0;
+    else if (load_out && (skid_valid || push)) out_data <= skid_valid ? skid_data : in_data;
     if (!load_out && push) skid_data <= in_data;
   end
 
