@@ -187,6 +187,79 @@ testbenches that hit it.
        ``fft_flush_busy``
      - ``test-seq``, ``test-fft``
 
+Meeting points
+--------------
+
+The interface specification states an outcome wherever two requests meet on
+one resource. The tests below aim a request, or the first beat of a packet,
+at the exact cycle of the other event. The testbench finds that cycle from
+what it sees at the ports: the B response that completes the write beats a
+pass must make (the work buffer of passes A to C, the auxiliary buffer of S1,
+the output image of D and S3), or the access phase of its own APB write. A
+port monitor in ``tb_top`` counts the beats of every write ID and their B
+responses, the APB write access cycles and the first beat of every packet.
+
+The bound checkers show that the cycle was hit. ``lip_seq_chk``,
+``lip_ingest_chk`` and ``lip_axi_chk`` keep tables of hit counts for each
+meeting point, indexed by the distance in cycles between the request and the
+event (entry 2 is the event's own cycle, entries 1 and 3 one cycle before and
+after). Each test reads the table before and after its request and fails if
+the entry it aimed at did not count. Where the first try misses, the test
+moves its request by the distance the table shows and tries again on the
+next job, a few times at most. In these tables a job ends in the cycle its
+record is written, and a raw pass completes in the cycle before ``lip_seq``
+drops the job's pending flag on ``lip_ingest_if``. ``rtl/seq/chk.f`` is
+therefore compiled into both top-level testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Request and event
+     - Outcome checked
+   * - ``update_start``, ``cs_update_start``
+     - UPDATE of AZ_START one cycle before, in and one cycle after the start
+       of pass C (S2) and of pass D (S3), one job per offset
+     - pass C (S2) equals the model; pass D (S3) equals the model with the
+       first or the second AZ_START, and with the first one when the UPDATE
+       came after the start
+   * - ``release_raw_end``, ``cs_release_raw_end``
+     - ``CH0_RELEASE`` write in the cycle the raw pass of a held job completes,
+       once behind and once beyond P0 + N_p - L_sa
+     - ``CH0_RELEASE`` reads the further of the two values
+   * - ``job_end``, ``cs_job_end``
+     - SUBMIT with eight jobs queued or active, SUBMIT into the last free
+       slot, and ABORT0, each in the cycle a channel 0 job ends
+     - SUBMIT accepted (with the full queue, into the ended job's slot); the
+       ended job's record shows a normal end, and ABORT0 removes only the
+       queued channel 0 job
+   * - ``enable_edge``, ``cs_enable_edge``
+     - first beat of a packet one and two cycles after the access phase of a
+       ``CHn_CTRL.ENABLE`` write, for ENABLE falling (a full pulse) and rising
+       (a pulse of zero samples)
+     - ring, slot status and statistics against the C ingest model: falling,
+       the earlier header is taken and its pulse cut after no samples, the
+       later one is discarded; rising, the earlier empty packet is discarded
+       while disabled so the next packet is discarded too, and the later one
+       ends the discard itself
+   * - ``disable_pulse``
+     - RD build, ENABLE falling after 100, 1 and 255 samples of a pulse
+     - the cut pulse is a short pulse of the samples taken, against the C
+       ingest model
+   * - ``write_meet``
+     - RD build, ingest bursts of channel 0 waiting together with
+       corner-turn bursts while reads of the channel 0 job get SLVERR, with
+       the AW channel stalled
+     - no pass burst is taken while an ingest burst waits, the job ends with
+       READ_ERR, the channel 0 ring against the C ingest model, and the
+       channel 1 job against the model at every pass boundary
+   * - ``regmap``, ``cs_regmap``
+     - every register of the interface specification
+     - header address, field positions and constants against the
+       specification's tables, reset value through the APB port, read-only
+       registers unchanged by writes, read-write registers keep exactly their
+       field bits
+
 Code coverage
 -------------
 

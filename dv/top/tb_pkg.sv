@@ -36,6 +36,10 @@ package tb_pkg;
     output int lsb,
     output int width
   );
+  import "DPI-C" function int tb_reg_constant(
+    input string name,
+    output int value
+  );
 
   // Scenes and the reference model
   import "DPI-C" function int tb_scene_word(

@@ -110,6 +110,54 @@ static const struct entry map[] = {
     {"JOB_BASE_HI.ADDRESS", LIP_REG_JOB_WORK_BASE_HI, LIP_JOB_BASE_HI_MASK},
 };
 
+/* Constants of the header, for the register map test */
+#define CONSTANT(name) {#name, LIP_##name}
+
+static const struct constant {
+    const char *name;
+    unsigned value;
+} constants[] = {
+    CONSTANT(ID_VALUE), CONSTANT(VERSION_VALUE), CONSTANT(BUILD_RD),
+    CONSTANT(BUILD_CS), CONSTANT(CH_CFG_LOG2_SLOTS_MAX),
+    CONSTANT(CH_GAP_LIMIT_RESET), CONSTANT(CH_DUP_WINDOW_RESET),
+    CONSTANT(IRQ_ALL_MASK), CONSTANT(JOB_GEO_COUNT),
+    CONSTANT(PASS_NONE), CONSTANT(PASS_R), CONSTANT(PASS_A), CONSTANT(PASS_W),
+    CONSTANT(PASS_B), CONSTANT(PASS_C), CONSTANT(PASS_D), CONSTANT(PASS_T),
+    CONSTANT(PASS_S1), CONSTANT(PASS_S2), CONSTANT(PASS_S3),
+    CONSTANT(RSN_OK), CONSTANT(RSN_QUEUE_FULL), CONSTANT(RSN_BAD_SIZE),
+    CONSTANT(RSN_BAD_CHIRP), CONSTANT(RSN_BAD_APERTURE), CONSTANT(RSN_BAD_ALIGN),
+    CONSTANT(RSN_BAD_LOOKS), CONSTANT(RSN_MODE_ABSENT), CONSTANT(RSN_RELEASED),
+    CONSTANT(RSN_NR_MISMATCH), CONSTANT(RSN_BAD_TRIM), CONSTANT(RSN_BAD_FORMAT),
+    CONSTANT(RSN_NO_JOB),
+    CONSTANT(MODE_RD), CONSTANT(MODE_CS), CONSTANT(FORMAT_SLC),
+    CONSTANT(FORMAT_POWER_FP32), CONSTANT(FORMAT_POWER_U16),
+    CONSTANT(SLOT_ZERO_FILLED_MASK), CONSTANT(SLOT_PADDED_MASK),
+    CONSTANT(SLOT_TRUNCATED_MASK), CONSTANT(SLOT_WRITE_ERROR_MASK),
+    CONSTANT(REG_CH0_CTRL), CONSTANT(REG_CH0_CFG), CONSTANT(REG_CH0_RING_BASE_LO),
+    CONSTANT(REG_CH0_RING_BASE_HI), CONSTANT(REG_CH0_STATUS_BASE_LO),
+    CONSTANT(REG_CH0_STATUS_BASE_HI), CONSTANT(REG_CH0_GAP_LIMIT),
+    CONSTANT(REG_CH0_DUP_WINDOW), CONSTANT(REG_CH1_CTRL), CONSTANT(REG_CH1_CFG),
+    CONSTANT(REG_CH1_RING_BASE_LO), CONSTANT(REG_CH1_RING_BASE_HI),
+    CONSTANT(REG_CH1_STATUS_BASE_LO), CONSTANT(REG_CH1_STATUS_BASE_HI),
+    CONSTANT(REG_CH1_GAP_LIMIT), CONSTANT(REG_CH1_DUP_WINDOW),
+    CONSTANT(REG_CH0_RELEASE), CONSTANT(REG_CH1_RELEASE),
+};
+
+/* Value of a header constant named without its LIP_ prefix */
+int tb_reg_constant(const char *name, int *value)
+{
+    size_t i;
+
+    for (i = 0; i < sizeof constants / sizeof constants[0]; i++) {
+        if (strcmp(constants[i].name, name))
+            continue;
+        *value = (int)constants[i].value;
+        return 0;
+    }
+    fprintf(stderr, "tb_reg_constant: %s is not in the register header\n", name);
+    return -1;
+}
+
 /* A name is REGISTER or REGISTER.FIELD, and gives address, lsb and width */
 int tb_reg_lookup(const char *name, int *address, int *lsb, int *width)
 {

@@ -215,6 +215,38 @@ module tb_top #(
 
   always @(posedge clk) cycle++;
 
+  // Port monitor of the meeting-point tests: write bursts per ID and the
+  // beats whose B has arrived, the last APB write access, and the cycle in
+  // which each channel took the first beat of its latest packet
+  longint monitor_cycle;
+  int write_bursts[5][$];
+  longint write_beats_done[5];
+  longint apb_write_cycle;
+  logic [15:0] apb_write_address;
+  longint header_cycle[2];
+  bit in_packet[2];
+
+  always @(posedge clk) begin
+    monitor_cycle++;
+    if (!mem_rst_n) begin
+      foreach (write_bursts[i]) write_bursts[i].delete();
+    end else begin
+      if (awvalid && awready && awid < 5) write_bursts[awid].push_back(int'(awlen) + 1);
+      if (bvalid && bready && bid < 5 && write_bursts[bid].size() != 0)
+        write_beats_done[bid] += longint'(write_bursts[bid].pop_front());
+    end
+    if (psel && penable && pready && pwrite) begin
+      apb_write_cycle   = monitor_cycle;
+      apb_write_address = paddr;
+    end
+    for (int channel = 0; channel < 2; channel++) begin
+      if (tvalid[channel] && tready[channel]) begin
+        if (!in_packet[channel]) header_cycle[channel] = monitor_cycle;
+        in_packet[channel] = !tlast[channel];
+      end
+    end
+  end
+
   // Memory map of the tests
   localparam longint RING0 = 40'h10_0000_0000;
   localparam longint STATUS0 = 40'h10_8000_0000;
@@ -255,6 +287,9 @@ module tb_top #(
     `include "test_corner.svh"
     `include "test_format.svh"
     `include "test_cs.svh"
+    `include "test_regmap.svh"
+    `include "test_enable.svh"
+    `include "test_meet.svh"
   endclass
 
   tb_bench bench;
@@ -349,6 +384,18 @@ module tb_top #(
       "cs_abort_passes": bench.test_cs_abort_passes();
       "cs_queue": bench.test_cs_queue();
       "cs_submit_group": bench.test_cs_submit_group();
+      "regmap": bench.test_regmap();
+      "enable_edge": bench.test_enable_edge();
+      "disable_pulse": bench.test_disable_pulse();
+      "update_start": bench.test_update_start();
+      "release_raw_end": bench.test_release_raw_end();
+      "job_end": bench.test_job_end();
+      "write_meet": bench.test_write_meet();
+      "cs_regmap": bench.test_regmap();
+      "cs_enable_edge": bench.test_enable_edge();
+      "cs_update_start": bench.test_update_start();
+      "cs_release_raw_end": bench.test_release_raw_end();
+      "cs_job_end": bench.test_job_end();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -28,7 +28,7 @@ TB_POINT_LOG := $(TB_BUILD)/point2k.log
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(TB_BUILD)/obj -o $(TB_BIN) \
-		-Idv/top -f rtl/rd.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
+		-Idv/top -f rtl/rd.f -f rtl/seq/chk.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
 # The CS build shares the testbench, with lip_top's BUILD set from here
 TB_CS_BUILD := $(BUILD_DIR)/tb_cs
@@ -38,7 +38,7 @@ TB_CS_LIST := $(if $(wildcard rtl/cs.f),rtl/cs.f,rtl/rd.f)
 $(TB_CS_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_CS_BUILD)
 	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=1 -Mdir $(TB_CS_BUILD)/obj -o $(TB_CS_BIN) \
-		-Idv/top -f $(TB_CS_LIST) $(TB_SV) $(TB_LIB) -LDFLAGS -lm
+		-Idv/top -f $(TB_CS_LIST) -f rtl/seq/chk.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
 # name, seed, extra plusargs
 define TB_TEST
@@ -90,6 +90,13 @@ $(eval $(call TB_TEST,power1x1,28))
 $(eval $(call TB_TEST,power8x1,29))
 $(eval $(call TB_TEST,power1x8,30))
 $(eval $(call TB_TEST,update_pass,31))
+$(eval $(call TB_TEST,regmap,40))
+$(eval $(call TB_TEST,enable_edge,41))
+$(eval $(call TB_TEST,disable_pulse,42))
+$(eval $(call TB_TEST,update_start,43))
+$(eval $(call TB_TEST,release_raw_end,44))
+$(eval $(call TB_TEST,job_end,45))
+$(eval $(call TB_TEST,write_meet,46))
 
 # The 16,384-point job after a 1,024-point one takes too long for make test,
 # which runs the same sequence up to 4,096 points (test-top-sizes)
@@ -122,6 +129,11 @@ $(eval $(call TB_CS_TEST,cs_disable,31))
 $(eval $(call TB_CS_TEST,cs_abort_passes,32))
 $(eval $(call TB_CS_TEST,cs_queue,33))
 $(eval $(call TB_CS_TEST,cs_submit_group,34))
+$(eval $(call TB_CS_TEST,cs_regmap,50))
+$(eval $(call TB_CS_TEST,cs_enable_edge,51))
+$(eval $(call TB_CS_TEST,cs_update_start,52))
+$(eval $(call TB_CS_TEST,cs_release_raw_end,53))
+$(eval $(call TB_CS_TEST,cs_job_end,54))
 
 .PHONY: tb tb-cs
 tb: $(TB_BIN)

@@ -219,5 +219,47 @@ module lip_axi_chk
   assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> rd_head_valid)
   else $error("%m: read tracker head missing");
 
+  // Write sources that meet in one cycle. The top-level tests read these
+  // counts to show that an ingest burst and a pass burst were both waiting,
+  // also with a read error response on R, and that no pass burst was taken
+  // while an ingest burst waited.
+  logic ingest_waiting;
+  logic pass_waiting;
+  logic pass_taken;
+  logic read_error;
+
+  // verilator lint_off UNUSEDSIGNAL
+  int unsigned ingest_meets_pass;
+  int unsigned ingest_meets_pass_read_error;
+  int unsigned pass_taken_over_ingest;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ingest_waiting = src_aw_valid[SRC_INGEST0] || src_aw_valid[SRC_INGEST1];
+  assign pass_waiting = src_aw_valid[SRC_CT] || src_aw_valid[SRC_OUT];
+  assign pass_taken = (src_aw_valid[SRC_CT] && src_aw_ready[SRC_CT]) ||
+      (src_aw_valid[SRC_OUT] && src_aw_ready[SRC_OUT]) ||
+      (src_aw_valid[SRC_DCE] && src_aw_ready[SRC_DCE]);
+  assign read_error = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ingest_meets_pass <= 0;
+      ingest_meets_pass_read_error <= 0;
+      pass_taken_over_ingest <= 0;
+    end
+    if (rst_n && ingest_waiting && pass_waiting) begin
+      ingest_meets_pass <= ingest_meets_pass + 1;
+      if (read_error) ingest_meets_pass_read_error <= ingest_meets_pass_read_error + 1;
+    end
+    if (rst_n && ingest_waiting && pass_taken) pass_taken_over_ingest <= pass_taken_over_ingest + 1;
+  end
+
+  c_ingest_meets_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) ingest_waiting && pass_waiting);
+
+  c_ingest_meets_pass_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ingest_waiting && pass_waiting && read_error);
+
 endmodule
 `endif

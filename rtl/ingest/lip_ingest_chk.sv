@@ -14,8 +14,69 @@ module lip_ingest_chk
     // verilator lint_off UNUSEDSIGNAL
     input ingest_stat_t stat,
     // verilator lint_on UNUSEDSIGNAL
-    input ingest_evt_t  evt
+    input ingest_evt_t  evt,
+    input logic         enable
 );
+
+  // Packet starts around a change of the channel's ENABLE input, by their
+  // distance in cycles from the change (entry SPAN is the cycle in which the
+  // new value first shows). The top-level tests read these tables to show
+  // that a header met the change in the cycle they aimed at.
+  localparam int SPAN = 2;
+
+  logic in_packet;
+  logic header;
+  logic enable_before;
+  logic changed;
+  logic [SPAN-1:0] header_seen;
+  logic [SPAN-1:0] rise_seen;
+  logic [SPAN-1:0] fall_seen;
+
+  // verilator lint_off UNUSEDSIGNAL
+  int unsigned header_at_rise[2*SPAN+1];
+  int unsigned header_at_fall[2*SPAN+1];
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign header = tvalid && tready && !in_packet;
+  assign changed = enable != enable_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+      enable_before <= 1'b0;
+      header_seen <= '0;
+      rise_seen <= '0;
+      fall_seen <= '0;
+    end else begin
+      if (tvalid && tready) in_packet <= !tlast;
+      enable_before <= enable;
+      header_seen <= {header_seen[SPAN-2:0], header};
+      rise_seen <= {rise_seen[SPAN-2:0], changed && enable};
+      fall_seen <= {fall_seen[SPAN-2:0], changed && !enable};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_at_rise <= '{default: 0};
+      header_at_fall <= '{default: 0};
+    end else begin
+      if (header && changed && enable) header_at_rise[SPAN] <= header_at_rise[SPAN] + 1;
+      if (header && changed && !enable) header_at_fall[SPAN] <= header_at_fall[SPAN] + 1;
+      for (int d = 1; d <= SPAN; d++) begin
+        if (changed && enable && header_seen[d-1]) header_at_rise[SPAN-d] <= header_at_rise[SPAN-d] + 1;
+        if (changed && !enable && header_seen[d-1]) header_at_fall[SPAN-d] <= header_at_fall[SPAN-d] + 1;
+        if (header && rise_seen[d-1]) header_at_rise[SPAN+d] <= header_at_rise[SPAN+d] + 1;
+        if (header && fall_seen[d-1]) header_at_fall[SPAN+d] <= header_at_fall[SPAN+d] + 1;
+      end
+    end
+  end
+
+  header_meets_enable_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) header && changed && enable);
+
+  header_meets_enable_fall :
+  cover property (@(posedge clk) disable iff (!rst_n) header && changed && !enable);
 
   // Counters step by at most one, or by a gap length
   function automatic logic stepped(logic [31:0] current, logic [31:0] previous);
@@ -102,6 +163,7 @@ bind lip_ingest_chan lip_ingest_chk u_chk (
     .tdata(axis.tdata),
     .tlast(axis.tlast),
     .stat(stat),
-    .evt(evt)
+    .evt(evt),
+    .enable(cfg.enable)
 );
 `endif
