@@ -199,17 +199,21 @@ the output image of D and S3), or the access phase of its own APB write. A
 port monitor in ``tb_top`` counts the beats of every write ID and their B
 responses, the APB write access cycles and the first beat of every packet.
 
-The bound checkers show that the cycle was hit. ``lip_seq_chk``,
-``lip_ingest_chk`` and ``lip_axi_chk`` keep tables of hit counts for each
-meeting point, indexed by the distance in cycles between the request and the
-event (entry 2 is the event's own cycle, entries 1 and 3 one cycle before and
-after). Each test reads the table before and after its request and fails if
-the entry it aimed at did not count. Where the first try misses, the test
-moves its request by the distance the table shows and tries again on the
-next job, a few times at most. In these tables a job ends in the cycle its
-record is written, and a raw pass completes in the cycle before ``lip_seq``
-drops the job's pending flag on ``lip_ingest_if``. ``rtl/seq/chk.f`` is
-therefore compiled into both top-level testbenches.
+The bound checkers show that the cycle was hit. ``lip_seq_chk`` counts each
+request that meets its event in the same cycle (an UPDATE also one cycle
+before and one cycle after a pass start) and keeps the cycle of the latest
+request and event of each kind. ``lip_ingest_chk`` keeps a table of the
+headers taken near a change of the channel's ENABLE input, by their distance
+from it, and ``lip_axi_chk`` counts the cycles in which an ingest burst and a
+pass burst wait together, with and without a read error response on R, and
+the pass bursts taken while an ingest burst waits. Each test reads the count
+before and after its request and fails if the count it aimed at did not
+move. Where a try misses, the test moves its request by the distance the
+cycle stamps show and tries again on the next job, a few times at most. For
+these counts a job ends in the cycle its record is written, and a raw pass
+completes in the cycle before ``lip_seq`` drops the job's pending flag on
+``lip_ingest_if``. ``rtl/seq/chk.f`` is therefore compiled into both
+top-level testbenches.
 
 .. list-table::
    :header-rows: 1

@@ -1,19 +1,23 @@
 // Meeting points: firmware requests aimed at the cycle of a pass start, a
 // job end and a raw pass completion, and write sources that meet on the port
 
-// Offset tables of the bound checkers, entry 2 being the event's own cycle
+// Hit counters of the bound checkers by the distance of the request from
+// the event, entry 2 being the event's own cycle
 int meet_before[5];
 
 function int meet_table(string name, int index);
-  case (name)
-    "update": return dut.u_seq.u_seq_chk.update_at_start[index];
-    "submit": return dut.u_seq.u_seq_chk.submit_at_end[index];
-    "submit_full": return dut.u_seq.u_seq_chk.submit_full_at_end[index];
-    "submit_last_free": return dut.u_seq.u_seq_chk.submit_last_free_at_end[index];
-    "abort": return dut.u_seq.u_seq_chk.abort_at_end[index];
-    "release": return dut.u_seq.u_seq_chk.release_at_raw_end[index];
-    default: return 0;
-  endcase
+  if (name == "update") begin
+    if (index == 1) return dut.u_seq.u_seq_chk.update_before_start_hits;
+    if (index == 2) return dut.u_seq.u_seq_chk.update_at_start_hits;
+    if (index == 3) return dut.u_seq.u_seq_chk.update_after_start_hits;
+    return 0;
+  end
+  if (index != 2) return 0;
+  if (name == "submit_full") return dut.u_seq.u_seq_chk.submit_full_at_end_hits;
+  if (name == "submit_last_free") return dut.u_seq.u_seq_chk.submit_last_free_at_end_hits;
+  if (name == "abort") return dut.u_seq.u_seq_chk.abort_at_end_hits;
+  if (name == "release") return dut.u_seq.u_seq_chk.release_at_raw_end_hits;
+  return dut.u_seq.u_seq_chk.submit_at_end_hits;
 endfunction
 
 function void meet_mark(string name);
@@ -52,11 +56,38 @@ task wait_writes(int id_a, longint total_a, int id_b, longint total_b, longint t
   check(0, $sformatf("no last B of ID %0d at %0d beats in %0d cycles", id_a, total_a, timeout));
 endtask
 
-// Next delay after a try: the request moves by the entry's distance from
-// the one wanted, or by three cycles when the checker saw nothing nearby
-function int next_delay(int delay, int hit, int wanted, int tries);
-  if (hit >= 0) return delay + wanted - hit;
-  return (tries % 2 == 0) ? delay + 3 * (tries / 2 + 1) : delay - 3 * (tries / 2 + 1);
+// Distance in cycles from the event to the latest request, from the
+// checker's cycle stamps, which places a request that missed the table
+function longint meet_offset(string name);
+  longint unsigned request;
+  longint unsigned event_cycle;
+  case (name)
+    "update": begin
+      request = dut.u_seq.u_seq_chk.update_stamp;
+      event_cycle = dut.u_seq.u_seq_chk.start_stamp;
+    end
+    "abort": begin
+      request = dut.u_seq.u_seq_chk.abort_stamp;
+      event_cycle = dut.u_seq.u_seq_chk.end_stamp;
+    end
+    "release": begin
+      request = dut.u_seq.u_seq_chk.release_stamp;
+      event_cycle = dut.u_seq.u_seq_chk.raw_end_stamp;
+    end
+    default: begin
+      request = dut.u_seq.u_seq_chk.submit_stamp;
+      event_cycle = dut.u_seq.u_seq_chk.end_stamp;
+    end
+  endcase
+  return longint'(request - event_cycle);
+endfunction
+
+// Next delay: the request moves by its distance from the entry wanted
+function int next_delay(int delay, string name, int wanted);
+  longint moved;
+  moved = delay + (wanted - 2) - meet_offset(name);
+  if (moved < 0 || moved > 1000) return 0;
+  return int'(moved);
 endfunction
 
 function longint beats(longint bytes);
@@ -98,6 +129,7 @@ task test_update_start();
   int hit_output;
   int first_start;
   int second_start;
+  longint offset_output;
   bit ok;
 
   set_watchdog(14_000_000);
@@ -107,15 +139,15 @@ task test_update_start();
   delay_filter = 0;
   delay_output = 0;
   tries = 0;
-  while (wanted.size() != 0 && tries < 8) begin
-    p0 = 32'h0000_1000 * (tries + 1);
+  while (wanted.size() != 0 && tries < 6) begin
+    p0 = 32'h0000_2000 * (tries + 1);
     if (Build == 0) begin
-      model_setup(0, 8, 8, p0);
-      job = model_job(0, 8, 8, p0);
+      model_setup(0, 9, 9, p0);
+      job = model_job(0, 9, 9, p0);
     end else begin
-      if (cs_setup(1, 1, 8, p0) != 0) check(0, "model setup failed");
-      job = cs_chain_job(0, 8, p0);
-      cs_ingest_segment(8, p0, 1);
+      if (cs_setup(1, 1, 9, p0) != 0) check(0, "model setup failed");
+      job = cs_chain_job(0, 9, p0);
+      cs_ingest_segment(9, p0, 1);
     end
     job.tag = 16'h0100 + tries;
     aux_beats = beats(longint'(job.range_cells()) * job.pulses() * 8);
@@ -135,8 +167,9 @@ task test_update_start();
                      2_000_000, ok);
     repeat (delay_filter) @(negedge clk);
     command("UPDATE");
-    hit_filter = meet_hit("update");
     reg_read("UPDATE_RESULT", result);
+    wait_cycles(8);
+    hit_filter = meet_hit("update");
     check(get("UPDATE_RESULT.OK", result) == 1, $sformatf("first UPDATE: result 0x%08h", result));
     reg_write("JOB_AZ_START", second_start);
 
@@ -146,13 +179,14 @@ task test_update_start();
                 2_000_000, ok);
     repeat (delay_output) @(negedge clk);
     command("UPDATE");
-    hit_output = meet_hit("update");
     reg_read("UPDATE_RESULT", result);
     check(get("UPDATE_RESULT.OK", result) == 1, $sformatf("second UPDATE: result 0x%08h",
                                                            result));
-    $display("%s: try %0d, delays %0d and %0d, UPDATE at entries %0d and %0d", test_name, tries,
-             delay_filter, delay_output, hit_filter, hit_output);
     wait_job(job.tag, 2_000_000, record);
+    hit_output = meet_hit("update");
+    offset_output = meet_offset("update");
+    $display("%s: try %0d, delays %0d and %0d, UPDATE at entries %0d and %0d, %0d cycles from the output pass start",
+             test_name, tries, delay_filter, delay_output, hit_filter, hit_output, offset_output);
 
     // Model passes up to the filter pass, then the output pass with either update
     for (int pass = 0; pass < (Build == 0 ? 4 : 2); pass++)
@@ -185,10 +219,8 @@ task test_update_start();
       end
     end
     if (wanted.size() != 0) begin
-      delay_output = next_delay(delay_output, hit_output, wanted[0], tries);
-      delay_filter = next_delay(delay_filter, hit_filter, wanted[0], tries);
-      if (delay_output < 0) delay_output = 0;
-      if (delay_filter < 0) delay_filter = 0;
+      delay_output = next_delay(delay_output, "update", wanted[0]);
+      delay_filter = delay_output;
     end
     tries++;
   end
@@ -257,21 +289,21 @@ task test_release_raw_end();
     wait_writes(2, base_ct + raw_beats, 4, base_dce + beats(job.range_cells() / 4), 2_000_000, ok);
     repeat (delay) @(negedge clk);
     reg_write("CH0_RELEASE", written);
-    hit = meet_hit("release");
     wait_hold(1_000_000, pass, ok);
+    hit = meet_hit("release");
     check_equal(pass, Build == 0 ? 2 : 8, "pass held after");
     reg_read("CH0_RELEASE", value);
     check_equal(value, written - raw_floor < 32'h8000_0000 ? written : raw_floor, $sformatf(
                 "CH0_RELEASE after 0x%08h written at entry %0d, raw pass floor 0x%08h",
                 written, hit, raw_floor));
-    $display("%s: try %0d, delay %0d, CH0_RELEASE at entry %0d", test_name, tries, delay, hit);
+    $display("%s: try %0d, delay %0d, CH0_RELEASE at entry %0d, %0d cycles from the raw pass end",
+             test_name, tries, delay, hit, meet_offset("release"));
     command("ABORT0");
     wait_job(job.tag, 200_000, record);
     check_equal(record.status, put("DONE_STATUS.ABORTED", 1), "record of the held job");
     clear_irq("HOLD");
     if (hit == 2) void'(wanted.pop_front());
-    delay = next_delay(delay, hit, 2, tries);
-    if (delay < 0) delay = 0;
+    delay = next_delay(delay, "release", 2);
     p0 = value;
     tries++;
   end
@@ -299,6 +331,7 @@ task test_job_end();
   int hit;
   int fillers;
   int records;
+  int next;
   longint start;
   bit ok;
 
@@ -331,9 +364,8 @@ task test_job_end();
     wait_writes(3, base_out + out_beats, -1, 0, 2_000_000, ok);
     repeat (delay) @(negedge clk);
     command(which == 2 ? "ABORT0" : "SUBMIT");
+    wait_cycles(8);
     hit = meet_hit(tables[which]);
-    $display("%s: try %0d, %s, delay %0d, request at entry %0d", test_name, tries, tables[which],
-             delay, hit);
     if (which != 2) begin
       reg_read("SUBMIT_RESULT", result);
       if (hit >= 2 || which == 1)
@@ -373,6 +405,10 @@ task test_job_end();
       reg_read("STATUS", status);
       check_equal(get("STATUS.QUEUE_COUNT", status), 6, "QUEUE_COUNT after ABORT0 at the end");
     end
+    hit = meet_hit(tables[which]);
+    $display("%s: try %0d, %s, delay %0d, request at entry %0d, %0d cycles from the job end",
+             test_name, tries, tables[which], delay, hit, meet_offset(tables[which]));
+    next = next_delay(delay, tables[which], 2);
 
     // Clear the queue
     command("ABORT1");
@@ -388,9 +424,8 @@ task test_job_end();
     end
     reg_write("IRQ_STATUS", 32'hFFFF_FFFF);
 
+    delay = next;
     if (hit == 2) which++;
-    delay = next_delay(delay, hit, 2, tries);
-    if (delay < 0) delay = 0;
     p0 = p0 + job.pulses() - job.aperture;
     tries++;
   end
@@ -419,7 +454,7 @@ task test_write_meet();
   tb_ingest_init(0, 8, 10, RING0, STATUS0, 64, 16);
   tb_ingest_release(0, plain.p0);
   for (int i = 0; i < plain.pulses(); i++) stats_pulse(0, plain.p0 + i, 256, 2);
-  mem.aw_stall_pct = 85;
+  mem.aw_stall_pct = 97;
 
   // Pass B of the plain job, with both channels streaming
   start = cycle;

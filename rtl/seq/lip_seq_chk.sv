@@ -77,38 +77,44 @@ module lip_seq_chk
   record_valid_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid == (rec_count != 4'd0));
 
-  // Meeting points. Each table counts a request by its distance in cycles
-  // from the event, entry SPAN being the event's own cycle and lower entries
-  // a request before it. The top-level tests read the tables to show that
-  // they hit the cycle they aim at. A job ends where its record is written,
-  // and a raw pass completes in the cycle before its pending flag drops.
-  localparam int SPAN = 2;
-
+  // Meeting points. The hit counters count a request in the cycle of the
+  // event it can meet (and an UPDATE also one cycle before and after a pass
+  // start). The top-level tests read them to show that they hit the cycle
+  // they aimed at, and read the cycle stamps to place a request that missed.
+  // A job ends where its record is written, and a raw pass completes in the
+  // cycle before its pending flag drops.
   logic own_update;
   logic job_end;
   logic own_abort;
   logic raw_end;
   logic release_any;
+  logic release_before;
+  logic update_before;
+  logic start_before;
+  logic abort_before;
   logic [QUEUE_DEPTH-1:0] pend_before;
-  logic [SPAN:0] update_seen;
-  logic [SPAN:0] start_seen;
-  logic [SPAN:0] submit_seen;
-  logic [SPAN:0] end_seen;
-  logic [SPAN:0] abort_seen;
-  logic [SPAN+1:0] release_seen;
-  logic [SPAN:0] raw_end_seen;
 
   // verilator lint_off UNUSEDSIGNAL
-  int unsigned update_at_start[2*SPAN+1];
-  int unsigned submit_at_end[2*SPAN+1];
-  int unsigned submit_full_at_end[2*SPAN+1];
-  int unsigned submit_last_free_at_end[2*SPAN+1];
-  int unsigned abort_at_end[2*SPAN+1];
-  int unsigned release_at_raw_end[2*SPAN+1];
+  int unsigned update_before_start_hits;
+  int unsigned update_at_start_hits;
+  int unsigned update_after_start_hits;
+  int unsigned submit_at_end_hits;
+  int unsigned submit_full_at_end_hits;
+  int unsigned submit_last_free_at_end_hits;
+  int unsigned abort_at_end_hits;
+  int unsigned release_at_raw_end_hits;
+  longint unsigned stamp;
+  longint unsigned update_stamp;
+  longint unsigned start_stamp;
+  longint unsigned submit_stamp;
+  longint unsigned end_stamp;
+  longint unsigned abort_stamp;
+  longint unsigned release_stamp;
+  longint unsigned raw_end_stamp;
   // verilator lint_on UNUSEDSIGNAL
 
   assign own_update = update && active && update_slot == active_slot;
-  assign job_end = rec_write_count != 4'd0 && active && !(|abort_seen[1:0]);
+  assign job_end = rec_write_count != 4'd0 && active && !abort_before;
   assign own_abort = abort[channel] && active;
   assign raw_end = active && pend_before[active_slot] && !pend_valid[active_slot];
   assign release_any = release_wr != 2'b00;
@@ -116,58 +122,74 @@ module lip_seq_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_before <= '0;
-      update_seen <= '0;
-      start_seen <= '0;
-      submit_seen <= '0;
-      end_seen <= '0;
-      abort_seen <= '0;
-      release_seen <= '0;
-      raw_end_seen <= '0;
+      release_before <= 1'b0;
+      update_before <= 1'b0;
+      start_before <= 1'b0;
+      abort_before <= 1'b0;
     end else begin
       pend_before <= pend_valid;
-      update_seen <= {update_seen[SPAN-1:0], own_update};
-      start_seen <= {start_seen[SPAN-1:0], start};
-      submit_seen <= {submit_seen[SPAN-1:0], submit};
-      end_seen <= {end_seen[SPAN-1:0], job_end};
-      abort_seen <= {abort_seen[SPAN-1:0], own_abort};
-      release_seen <= {release_seen[SPAN:0], release_any};
-      raw_end_seen <= {raw_end_seen[SPAN-1:0], raw_end};
+      release_before <= release_any;
+      update_before <= own_update;
+      start_before <= start;
+      abort_before <= own_abort;
     end
   end
 
-  // Release writes are compared one cycle late, since raw_end shows a completion a cycle late
+  // Release writes are taken one cycle late, since raw_end shows a completion a cycle late
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      update_at_start <= '{default: 0};
-      submit_at_end <= '{default: 0};
-      submit_full_at_end <= '{default: 0};
-      submit_last_free_at_end <= '{default: 0};
-      abort_at_end <= '{default: 0};
-      release_at_raw_end <= '{default: 0};
+      update_before_start_hits <= 0;
+      update_at_start_hits <= 0;
+      update_after_start_hits <= 0;
+      submit_at_end_hits <= 0;
+      submit_full_at_end_hits <= 0;
+      submit_last_free_at_end_hits <= 0;
+      abort_at_end_hits <= 0;
+      release_at_raw_end_hits <= 0;
     end else begin
-      if (own_update && start) update_at_start[SPAN] <= update_at_start[SPAN] + 1;
-      if (submit && job_end) begin
-        submit_at_end[SPAN] <= submit_at_end[SPAN] + 1;
-        if (queue_count == 4'(QUEUE_DEPTH)) submit_full_at_end[SPAN] <= submit_full_at_end[SPAN] + 1;
-        if (queue_count == 4'(QUEUE_DEPTH - 1)) submit_last_free_at_end[SPAN] <= submit_last_free_at_end[SPAN] + 1;
-      end
-      if (own_abort && job_end) abort_at_end[SPAN] <= abort_at_end[SPAN] + 1;
-      if (release_seen[0] && raw_end) release_at_raw_end[SPAN] <= release_at_raw_end[SPAN] + 1;
-      for (int d = 1; d <= SPAN; d++) begin
-        if (start && update_seen[d-1]) update_at_start[SPAN-d] <= update_at_start[SPAN-d] + 1;
-        if (own_update && start_seen[d-1]) update_at_start[SPAN+d] <= update_at_start[SPAN+d] + 1;
-        if (job_end && submit_seen[d-1]) submit_at_end[SPAN-d] <= submit_at_end[SPAN-d] + 1;
-        if (submit && end_seen[d-1]) submit_at_end[SPAN+d] <= submit_at_end[SPAN+d] + 1;
-        if (job_end && abort_seen[d-1]) abort_at_end[SPAN-d] <= abort_at_end[SPAN-d] + 1;
-        if (own_abort && end_seen[d-1]) abort_at_end[SPAN+d] <= abort_at_end[SPAN+d] + 1;
-        if (raw_end && release_seen[d]) release_at_raw_end[SPAN-d] <= release_at_raw_end[SPAN-d] + 1;
-        if (release_seen[0] && raw_end_seen[d-1]) release_at_raw_end[SPAN+d] <= release_at_raw_end[SPAN+d] + 1;
-      end
+      if (update_before && start) update_before_start_hits <= update_before_start_hits + 1;
+      if (own_update && start) update_at_start_hits <= update_at_start_hits + 1;
+      if (own_update && start_before) update_after_start_hits <= update_after_start_hits + 1;
+      if (submit && job_end) submit_at_end_hits <= submit_at_end_hits + 1;
+      if (submit && job_end && queue_count == 4'(QUEUE_DEPTH))
+        submit_full_at_end_hits <= submit_full_at_end_hits + 1;
+      if (submit && job_end && queue_count == 4'(QUEUE_DEPTH - 1))
+        submit_last_free_at_end_hits <= submit_last_free_at_end_hits + 1;
+      if (own_abort && job_end) abort_at_end_hits <= abort_at_end_hits + 1;
+      if (release_before && raw_end) release_at_raw_end_hits <= release_at_raw_end_hits + 1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp <= 0;
+      update_stamp <= 0;
+      start_stamp <= 0;
+      submit_stamp <= 0;
+      end_stamp <= 0;
+      abort_stamp <= 0;
+      release_stamp <= 0;
+      raw_end_stamp <= 0;
+    end else begin
+      stamp <= stamp + 1;
+      if (own_update) update_stamp <= stamp;
+      if (start) start_stamp <= stamp;
+      if (submit) submit_stamp <= stamp;
+      if (job_end) end_stamp <= stamp;
+      if (own_abort) abort_stamp <= stamp;
+      if (release_before) release_stamp <= stamp;
+      if (raw_end) raw_end_stamp <= stamp;
+    end
+  end
+
+  update_before_start :
+  cover property (@(posedge clk) disable iff (!rst_n) update_before && start);
 
   update_meets_start :
   cover property (@(posedge clk) disable iff (!rst_n) own_update && start);
+
+  update_after_start :
+  cover property (@(posedge clk) disable iff (!rst_n) own_update && start_before);
 
   submit_meets_job_end :
   cover property (@(posedge clk) disable iff (!rst_n) submit && job_end);
@@ -180,7 +202,7 @@ module lip_seq_chk
   cover property (@(posedge clk) disable iff (!rst_n) own_abort && job_end);
 
   release_meets_raw_end :
-  cover property (@(posedge clk) disable iff (!rst_n) release_seen[0] && raw_end);
+  cover property (@(posedge clk) disable iff (!rst_n) release_before && raw_end);
 
 endmodule
 
