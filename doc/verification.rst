@@ -264,6 +264,20 @@ top-level testbenches.
        registers unchanged by writes, read-write registers keep exactly their
        field bits
 
+``regmap``, ``cs_regmap``, ``enable_edge``, ``disable_pulse``,
+``update_start``, ``job_end`` and ``cs_job_end`` pass, each hitting every
+cycle it aims at. Three of the tests are listed as known failing in the
+Makefile. ``release_raw_end`` finds ``CH0_RELEASE`` right after every try,
+and the cycle stamps place the write in the raw pass's last cycle, but the
+hit counter of ``lip_seq_chk`` does not count it, so the test fails on the
+miss. ``cs_release_raw_end`` uses the same counter and has not been run.
+``write_meet`` saw ingest and pass bursts waiting together in about 100
+cycles, none of them with a read error response on R, so it fails on the
+miss as well. ``cs_enable_edge`` passed its model comparisons and hit its
+cycles, but waited for ingest to finish counts that close no CS pulse group.
+Its segments now end on the last lane of a group, and that version has not
+been run yet.
+
 Code coverage
 -------------
 

@@ -78,6 +78,18 @@ task enable_settle_compare(int channel, logic [31:0] last, string what);
   else cs_ingest_check(channel, what);
 endtask
 
+// Taken pulses from a count on, at least four and up to the end of a CS
+// pulse group so that the whole group is written, then compared
+task enable_segment(int channel, logic [31:0] first, int cells, string what,
+                    output logic [31:0] next);
+  logic [31:0] last;
+  last = (first + 3) | 3;
+  for (logic [31:0] count = first; count != last + 1; count++)
+    enable_send(channel, make_pulse(channel, count, cells), 1);
+  enable_settle_compare(channel, last, what);
+  next = last + 1;
+endtask
+
 // Re-enable between packets: a packet while disabled and the packet after
 // the enable are both discarded
 task enable_again(int channel, logic [31:0] count);
@@ -112,38 +124,38 @@ task test_enable_edge();
   enable_timed(channel, 0, pulse, 1, "ENABLE falling, header in the cycle before");
   enable_model_disable(channel);
   enable_again(channel, 4);
-  for (count = 5; count < 9; count++) enable_send(channel, make_pulse(channel, count, cells), 1);
-  enable_settle_compare(channel, 8, "ENABLE falling, header in the cycle before");
+  count = 5;
+  enable_segment(channel, count, cells, "ENABLE falling, header in the cycle before", count);
 
   // Falling, header two cycles after: discarded
-  enable_timed(channel, 0, make_pulse(channel, 9, cells), 2,
+  enable_timed(channel, 0, make_pulse(channel, count, cells), 2,
                "ENABLE falling, header in the cycle it takes effect");
   enable_model_disable(channel);
-  enable_again(channel, 10);
-  for (count = 11; count < 14; count++) enable_send(channel, make_pulse(channel, count, cells), 1);
-  enable_settle_compare(channel, 13, "ENABLE falling, header in the cycle it takes effect");
+  enable_again(channel, count + 1);
+  count += 2;
+  enable_segment(channel, count, cells, "ENABLE falling, header in the cycle it takes effect", count);
 
   // Rising, empty packet one cycle after: discarded while disabled, so the
   // channel also discards the next packet through its tlast
   channel_enable(channel, 0);
   enable_model_disable(channel);
   wait_cycles(8);
-  enable_send(channel, make_pulse(channel, 14, 30), 0);
-  enable_timed(channel, 1, make_pulse(channel, 15, 0), 1,
+  enable_send(channel, make_pulse(channel, count, 30), 0);
+  enable_timed(channel, 1, make_pulse(channel, count + 1, 0), 1,
                "ENABLE rising, empty packet in the cycle before");
-  enable_send(channel, make_pulse(channel, 16, cells), 0);
-  for (count = 17; count < 21; count++) enable_send(channel, make_pulse(channel, count, cells), 1);
-  enable_settle_compare(channel, 20, "ENABLE rising, empty packet in the cycle before");
+  enable_send(channel, make_pulse(channel, count + 2, cells), 0);
+  count += 3;
+  enable_segment(channel, count, cells, "ENABLE rising, empty packet in the cycle before", count);
 
   // Rising, empty packet two cycles after: its own tlast ends the discard
   channel_enable(channel, 0);
   enable_model_disable(channel);
   wait_cycles(8);
-  enable_send(channel, make_pulse(channel, 21, 30), 0);
-  enable_timed(channel, 1, make_pulse(channel, 22, 0), 2,
+  enable_send(channel, make_pulse(channel, count, 30), 0);
+  enable_timed(channel, 1, make_pulse(channel, count + 1, 0), 2,
                "ENABLE rising, empty packet in the cycle it takes effect");
-  for (count = 23; count < 28; count++) enable_send(channel, make_pulse(channel, count, cells), 1);
-  enable_settle_compare(channel, 27, "ENABLE rising, empty packet in the cycle it takes effect");
+  count += 2;
+  enable_segment(channel, count, cells, "ENABLE rising, empty packet in the cycle it takes effect", count);
 endtask
 
 // RD build: ENABLE falls in the middle of a pulse, which is finished as a
