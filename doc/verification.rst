@@ -276,7 +276,10 @@ cycles, none of them with a read error response on R, so it fails on the
 miss as well. ``cs_enable_edge`` passed its model comparisons and hit its
 cycles, but waited for ingest to finish counts that close no CS pulse group.
 Its segments now end on the last lane of a group, and that version has not
-been run yet.
+been run yet. ``cs_update_start`` ran with a scene whose synthetic aperture
+fails the submission checks at 512 points. It now uses the narrow-beam
+scene variant of the other CS tests at that size, which has not been run
+yet.
 
 Code coverage
 -------------

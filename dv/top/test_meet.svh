@@ -145,7 +145,7 @@ task test_update_start();
       model_setup(0, 9, 9, p0);
       job = model_job(0, 9, 9, p0);
     end else begin
-      if (cs_setup(1, 1, 9, p0) != 0) check(0, "model setup failed");
+      if (cs_setup(1, 1, 9, p0, 1) != 0) check(0, "model setup failed");
       job = cs_chain_job(0, 9, p0);
       cs_ingest_segment(9, p0, 1);
     end
