@@ -277,8 +277,9 @@ miss as well. ``cs_enable_edge`` passed its model comparisons and hit its
 cycles, but waited for ingest to finish counts that close no CS pulse group.
 Its segments now end on the last lane of a group, and that version has not
 been run yet. ``cs_update_start`` ran with a scene whose synthetic aperture
-fails the submission checks at 512 points. It now uses the narrow-beam
-scene variant of the other CS tests at that size, which has not been run
+fails the submission checks at 512 points. It now uses the short-wavelength
+scene variant (a shorter aperture) of the other CS tests at that size,
+which has not been run
 yet.
 
 Code coverage
