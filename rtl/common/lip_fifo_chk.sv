@@ -76,8 +76,14 @@ module lip_fifo_chk #(
     end
   end
 
+  // The head entry gets its own signal, so that the simulator samples one
+  // entry each cycle for the assertion instead of copying the whole array.
+  logic [WIDTH-1:0] head_entry;
+
+  assign head_entry = entries[head];
+
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == entries[head])
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == head_entry)
   else $error("%m: entry lost, repeated or out of order");
 
   // The flop kind shows the head in the cycle after the push. The RAM kind

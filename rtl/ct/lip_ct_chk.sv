@@ -145,13 +145,19 @@ module lip_ct_chk
     end
   end
 
+  // The flags at the two addresses are selected outside the assertions, so
+  // that the simulator samples two bits a cycle instead of the whole flag array.
   for (genvar i = 0; i < 4; i++) begin : g_wcb
+    logic write_full;
+    logic read_full;
+
+    assign write_full = wcb_full[i][wcb_write_addr];
+    assign read_full  = wcb_full[i][wcb_read_addr];
+
     a_wcb_refill :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      wcb_write[i] |-> !wcb_full[i][wcb_write_addr]);
+    assert property (@(posedge clk) disable iff (!rst_n) wcb_write[i] |-> !write_full);
     a_wcb_drain :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      wcb_read[i] |-> wcb_full[i][wcb_read_addr]);
+    assert property (@(posedge clk) disable iff (!rst_n) wcb_read[i] |-> read_full);
   end
 
   // A held write retires on a line that is neither read nor written anew
