@@ -5,7 +5,24 @@ TB_SV := $(addprefix dv/top/,tb_pkg.sv tb_apb.sv tb_axi_mem.sv tb_digitizer.sv t
 TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_scene.c tb_ingest.c tb_cs.c)
 TB_MODEL_C := $(filter-out %_test.c %_check.c,$(wildcard dv/model/*.c))
 TB_LIB := $(TB_BUILD)/libtb.a
-TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) $(UNIT_DEPS)
+
+# Verilator's slow code only constructs and settles the model, so plain builds
+# compile it at -O0 to save build time and keep the per-cycle code at -O2. The
+# optimization level then goes through OPT_* and not through CFLAGS, because
+# CFLAGS come last and would override OPT_SLOW.
+ifeq ($(COVERAGE),1)
+TB_VFLAGS := $(VFLAGS_SIM)
+else
+TB_VFLAGS := $(subst -CFLAGS -O2,,$(VFLAGS_SIM)) \
+	-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+endif
+
+# The testbench binaries are rebuilt when their own flags change
+TB_STAMP := $(BUILD_DIR)/tb-flags
+TB_KEY := $(subst -j $(JOBS),,$(TB_VFLAGS))
+$(shell mkdir -p $(BUILD_DIR) && { echo '$(TB_KEY)' | cmp -s - $(TB_STAMP) || echo '$(TB_KEY)' > $(TB_STAMP); })
+
+TB_DEPS := $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB) $(UNIT_DEPS) $(TB_STAMP)
 
 # Verilator builds C++, so the C side is compiled on its own. The model must
 # round every operation, so contraction into FMA is off.
@@ -27,7 +44,7 @@ TB_POINT_LOG := $(TB_BUILD)/point2k.log
 
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(TB_BUILD)/obj -o $(TB_BIN) \
+	$(VERILATOR) $(TB_VFLAGS) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(TB_BUILD)/obj -o $(TB_BIN) \
 		-Idv/top -f rtl/rd.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
 # The CS build shares the testbench, with lip_top's BUILD set from here
@@ -37,7 +54,7 @@ TB_CS_LIST := $(if $(wildcard rtl/cs.f),rtl/cs.f,rtl/rd.f)
 
 $(TB_CS_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_CS_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=1 -Mdir $(TB_CS_BUILD)/obj -o $(TB_CS_BIN) \
+	$(VERILATOR) $(TB_VFLAGS) --timescale 1ns/1ps --top-module tb_top -GBuild=1 -Mdir $(TB_CS_BUILD)/obj -o $(TB_CS_BIN) \
 		-Idv/top -f $(TB_CS_LIST) $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
 # name, seed, extra plusargs
