@@ -76,9 +76,10 @@ module lip_fifo_chk #(
     end
   end
 
-  // The head entry gets its own signal, so that the simulator samples one
-  // entry each cycle for the assertion instead of copying the whole array.
-  logic [WIDTH-1:0] head_entry;
+  // The head entry is a public signal, so that Verilator samples that one
+  // entry for the assertion. It would otherwise fold the assign into the
+  // property and copy the whole array in every time step.
+  logic [WIDTH-1:0] head_entry  /* verilator public_flat_rd */;
 
   assign head_entry = entries[head];
 

@@ -145,11 +145,11 @@ module lip_ct_chk
     end
   end
 
-  // The flags at the two addresses are selected outside the assertions, so
-  // that the simulator samples two bits a cycle instead of the whole flag array.
+  // The flags at the two addresses are public signals, so that Verilator
+  // samples two bits for the assertions instead of the whole flag array.
   for (genvar i = 0; i < 4; i++) begin : g_wcb
-    logic write_full;
-    logic read_full;
+    logic write_full  /* verilator public_flat_rd */;
+    logic read_full  /* verilator public_flat_rd */;
 
     assign write_full = wcb_full[i][wcb_write_addr];
     assign read_full  = wcb_full[i][wcb_read_addr];
