@@ -117,6 +117,33 @@ make target and top-level tests by ``test-top-<name>``.
    * - Mode absent in the build
      - ``cs_mode``, ``test-seq``
 
+Simulation speed
+----------------
+
+A 2,048 x 2,048 job runs for about eleven million cycles, so the cost of one
+top-level cycle sets the time of the acceptance runs. Almost all of it is the
+verilated RTL with its bound checkers. In a profile of the first seven million
+cycles of ``point2k``, the memory, digitizer and APB models, their DPI calls,
+the firmware tasks and Verilator's scheduler together took about 6 % of the
+run, and no testbench function took more than 0.6 %. The largest single item
+outside the RTL logic was the sampling for concurrent assertions, at about
+10 %.
+
+Verilator keeps a sampled copy of every variable that a concurrent assertion
+reads and refreshes it in every time step, which is twice a clock cycle here.
+An assertion that indexes an array therefore copies the whole array, even when
+the index is selected in a separate ``assign``, because Verilator folds the
+assign into the property. In the checkers we select the element into a signal
+marked ``/* verilator public_flat_rd */`` and assert on that signal, as
+``a_order`` in ``lip_fifo_chk`` and ``a_wcb_refill`` and ``a_wcb_drain`` in
+``lip_ct_chk`` do. The ingest beat FIFOs alone used to copy 16 KB per time
+step this way, and the sampled state of the RD testbench went from about
+36 KB to about 5 KB.
+
+Plain builds of the top-level testbench compile Verilator's slow code (model
+construction and the first settle) at ``-O0`` and the per-cycle code at
+``-O2``. ``COVERAGE=1`` builds keep the common simulation flags.
+
 Cover points
 ------------
 
