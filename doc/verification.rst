@@ -138,7 +138,10 @@ marked ``/* verilator public_flat_rd */`` and assert on that signal, as
 ``a_order`` in ``lip_fifo_chk`` and ``a_wcb_refill`` and ``a_wcb_drain`` in
 ``lip_ct_chk`` do. The ingest beat FIFOs alone used to copy 16 KB per time
 step this way, and the sampled state of the RD testbench went from about
-36 KB to about 5 KB.
+36 KB to about 5 KB. Over the first 1.5 million cycles of ``point2k`` and
+``cs_point2k``, each run beside the earlier build on a heavily loaded machine,
+this gave 4 to 5 % more cycles per second of wall time and 8 % more per second
+of CPU time.
 
 Plain builds of the top-level testbench compile Verilator's slow code (model
 construction and the first settle) at ``-O0`` and the per-cycle code at
