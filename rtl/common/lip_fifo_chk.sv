@@ -76,8 +76,15 @@ module lip_fifo_chk #(
     end
   end
 
+  // The head entry is a public signal, so that Verilator samples that one
+  // entry for the assertion. It would otherwise fold the assign into the
+  // property and copy the whole array in every time step.
+  logic [WIDTH-1:0] head_entry  /* verilator public_flat_rd */;
+
+  assign head_entry = entries[head];
+
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == entries[head])
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == head_entry)
   else $error("%m: entry lost, repeated or out of order");
 
   // The flop kind shows the head in the cycle after the push. The RAM kind
