@@ -255,17 +255,21 @@ Both targets run ``make synth-rd SYNTH_LOG2_N=8 SYNTH_JOBS=2`` first if the
 netlist is missing or older than the RTL, and ``syn/pnr/gls/split.tcl``
 writes the simulation netlists.
 
-The reset check fails. Every valid and ready output, ``irq``,
-``s_apb_pready``, ``s_apb_pslverr`` and ``m_axi_arid`` are known, every
-ready and valid output is low in reset, and both register reads return the
-right value (246 checks pass). ``m_axi_awid`` (bits 2:0), ``m_axi_awlen``,
-``m_axi_arlen`` and ``m_axi_wlast`` stay X in every cycle checked after
-reset (48 checks fail). They come from the payload registers of the
-``lip_skid`` buffers on the AW, AR and W paths of ``lip_axi``, which have no
-reset, so they are X until the first transfer loads them. RTL simulation cannot show
-this because Verilator starts every register at a random 0 or 1. Icarus took
-22 minutes and 3.4 GB to compile this netlist and ``vvp`` 2.4 minutes and
-1.2 GB to run it, on a machine shared with other builds.
+The first run of the reset check failed. Every valid and ready output,
+``irq``, ``s_apb_pready``, ``s_apb_pslverr`` and ``m_axi_arid`` were known
+and every ready and valid output was low in reset (246 checks passed), but
+``m_axi_awid`` (bits 2:0), ``m_axi_awlen``, ``m_axi_arlen`` and
+``m_axi_wlast`` stayed X after reset (48 checks failed). They come from the
+payload registers of the ``lip_skid`` buffers on the AW, AR and W paths of
+``lip_axi``, which had no reset. RTL simulation cannot show this because
+Verilator starts every register at a random 0 or 1. Those three buffers now
+clear their output register in reset (``RESET_OUT``). After the change
+``lip_axi`` was synthesized again alone with the unit script of
+``make synth-rd`` at ``LOG2_N = 8`` and the other units' netlists were kept
+from the first run, since no other unit changed. ``make gls-top-reset`` then
+printed ``lip_top gls: 294 passed, 0 failed``. Icarus took 22 minutes and
+3.4 GB to compile the first netlist and ``vvp`` 2.4 minutes, on a machine
+shared with other builds.
 
 ``make gls-top-chain`` has not completed a run. Verilator took 6 CPU minutes
 and 3.8 GB to write 548 MB of C++ in 179 files for the mixed netlist, and
