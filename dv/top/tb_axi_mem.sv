@@ -79,6 +79,16 @@ module tb_axi_mem
   bit check_hazards = 1;
   error_range_t errors[$];
 
+  // AW is held low from the first erroring read accepted until its first
+  // beat is taken, so that write bursts queue up behind a read in flight.
+  // The hold ends after aw_hold_limit cycles anyway, to avoid a deadlock
+  // where the reads wait for the writes.
+  bit aw_hold_on_read_error;
+  int aw_hold_limit = 2000;
+  bit aw_holding;
+  longint aw_hold_cycles;
+  int aw_holds_ended_by_error;
+
   // Statistics and violations
   longint cycle;
   longint aw_count;
@@ -206,6 +216,7 @@ module tb_axi_mem
     r_data.delete();
     w_beat = 0;
     r_beat = 0;
+    aw_holding = 0;
     reads_in_flight = 0;
     last_r_due = 0;
     awready <= 1'b0;
@@ -318,6 +329,11 @@ module tb_axi_mem
                               arqos);
         entry.resp = response_for(entry.address, entry.last_byte, 0);
         if (entry.resp != 2'b00 && first_error_address < 0) first_error_address = araddr;
+        if (entry.resp != 2'b00 && aw_hold_on_read_error) begin
+          aw_hold_on_read_error = 0;
+          aw_holding = 1;
+          aw_hold_cycles = 0;
+        end
         if (entry.address <= watch_high && entry.last_byte >= watch_low) watch_reads++;
         if (snapshots_taken < snapshots_wanted && in_snapshot(entry.address, entry.last_byte) &&
             snapshot_written >= (snapshots_taken + 1) * snapshot_bytes) begin
@@ -348,6 +364,10 @@ module tb_axi_mem
 
       // Read data, in order
       if (rvalid && rready) begin
+        if (aw_holding && rresp != 2'b00) begin
+          aw_holding = 0;
+          aw_holds_ended_by_error++;
+        end
         r_beats++;
         void'(r_data.pop_front());
         r_beat++;
@@ -371,7 +391,8 @@ module tb_axi_mem
       end
 
       // Address and data ready
-      awready <= aw_queue.size() < aw_depth && !stall(aw_stall_pct);
+      if (aw_holding && ++aw_hold_cycles >= aw_hold_limit) aw_holding = 0;
+      awready <= aw_queue.size() < aw_depth && !stall(aw_stall_pct) && !aw_holding;
       wready  <= aw_queue.size() != 0 && !stall(w_stall_pct);
       arready <= r_queue.size() < ar_depth && !stall(ar_stall_pct);
     end

@@ -434,8 +434,10 @@ task test_job_end();
 endtask
 
 // RD build: ingest bursts of both channels meet corner-turn bursts while
-// reads of the channel 0 job get SLVERR. Channel 1 ingest feeds a model job
-// that runs next, channel 0 ingest goes on into its ring after the segment.
+// reads of the channel 0 job get SLVERR. AW is held from the first erroring
+// read until its response, so both kinds of burst wait when it arrives.
+// Channel 1 ingest feeds a model job that runs next, channel 0 ingest goes
+// on into its ring after the segment.
 task test_write_meet();
   tb_job plain;
   tb_job modelled;
@@ -444,6 +446,7 @@ task test_write_meet();
   longint start;
   int meets;
   int meets_error;
+  int holds;
   int plain_slot;
   int model_slot;
   int pulses;
@@ -470,10 +473,14 @@ task test_write_meet();
   wait_cycles(3000);
   meets = dut.u_axi.u_axi_chk.ingest_meets_pass;
   meets_error = dut.u_axi.u_axi_chk.ingest_meets_pass_read_error;
+  holds = mem.aw_holds_ended_by_error;
+  mem.aw_hold_on_read_error = 1;
   mem.add_error(plain.work_base, plain.work_base + 40'h7F_FFFF, 1, 0);
   wait_job(plain.tag, 2_000_000, record);
   mem.clear_errors();
+  mem.aw_hold_on_read_error = 0;
   mem.aw_stall_pct = 10;
+  check(mem.aw_holds_ended_by_error != holds, "AW hold did not end on a read error response");
   check_equal(get("DONE_STATUS.READ_ERR", record.status), 1, "READ_ERR of the plain job");
   check_equal(get("DONE_STATUS.ERR_RESP", record.status), 2, "ERR_RESP of the plain job");
   check_equal(get("DONE_STATUS.ABORTED", record.status), 0, "ABORTED of the plain job");
