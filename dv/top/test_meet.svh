@@ -290,17 +290,21 @@ task test_release_raw_end();
     repeat (delay) @(negedge clk);
     reg_write("CH0_RELEASE", written);
     wait_hold(1_000_000, pass, ok);
-    hit = meet_hit("release");
     check_equal(pass, Build == 0 ? 2 : 8, "pass held after");
     reg_read("CH0_RELEASE", value);
+    command("ABORT0");
+    wait_job(job.tag, 200_000, record);
+    check_equal(record.status, put("DONE_STATUS.ABORTED", 1), "record of the held job");
+
+    // The sequencer takes the release a few cycles after the APB access, and
+    // the counter shows it two cycles later still. STATUS can already read
+    // HELD by then, so the counter is read only once the job has ended.
+    hit = meet_hit("release");
     check_equal(value, written - raw_floor < 32'h8000_0000 ? written : raw_floor, $sformatf(
                 "CH0_RELEASE after 0x%08h written at entry %0d, raw pass floor 0x%08h",
                 written, hit, raw_floor));
     $display("%s: try %0d, delay %0d, CH0_RELEASE at entry %0d, %0d cycles from the raw pass end",
              test_name, tries, delay, hit, meet_offset("release"));
-    command("ABORT0");
-    wait_job(job.tag, 200_000, record);
-    check_equal(record.status, put("DONE_STATUS.ABORTED", 1), "record of the held job");
     clear_irq("HOLD");
     if (hit == 2) void'(wanted.pop_front());
     delay = next_delay(delay, "release", 2);
