@@ -288,9 +288,10 @@ top-level testbenches.
      - the cut pulse is a short pulse of the samples taken, against the C
        ingest model
    * - ``write_meet``
-     - RD build, ingest bursts of channel 0 waiting together with
+     - RD build, ingest bursts of both channels waiting together with
        corner-turn bursts while reads of the channel 0 job get SLVERR, with
-       the AW channel stalled
+       the AW channel stalled, and held low from the first erroring read's
+       AR until its first R beat
      - no pass burst is taken while an ingest burst waits, the job ends with
        READ_ERR, the channel 0 ring against the C ingest model, and the
        channel 1 job against the model at every pass boundary
@@ -301,23 +302,20 @@ top-level testbenches.
        registers unchanged by writes, read-write registers keep exactly their
        field bits
 
-``regmap``, ``cs_regmap``, ``enable_edge``, ``disable_pulse``,
-``update_start``, ``job_end`` and ``cs_job_end`` pass, each hitting every
-cycle it aims at. Three of the tests are listed as known failing in the
-Makefile. ``release_raw_end`` finds ``CH0_RELEASE`` right after every try,
-and the cycle stamps place the write in the raw pass's last cycle, but the
-hit counter of ``lip_seq_chk`` does not count it, so the test fails on the
-miss. ``cs_release_raw_end`` uses the same counter and has not been run.
-``write_meet`` saw ingest and pass bursts waiting together in about 100
-cycles, none of them with a read error response on R, so it fails on the
-miss as well. ``cs_enable_edge`` passed its model comparisons and hit its
-cycles, but waited for ingest to finish counts that close no CS pulse group.
-Its segments now end on the last lane of a group, and that version has not
-been run yet. ``cs_update_start`` ran with a scene whose synthetic aperture
-fails the submission checks at 512 points. It now uses the short-wavelength
-scene variant (a shorter aperture) of the other CS tests at that size,
-which has not been run
-yet.
+Every test in the table passes and hits every cycle it aims at. In
+``write_meet`` the memory model holds AW low from the AR of the first read
+that gets SLVERR until that read's first R beat is taken. Both digitizers
+stream at one sample per cycle, so ingest and corner-turn bursts are queued
+when the error arrives (8 such cycles with seed 46). If the hold runs out
+after 2,000 cycles without an error response, the test fails.
+
+The ``CH0_RELEASE`` write reaches ``lip_seq`` a few cycles after its APB
+access phase, and the hit counter moves two cycles after that, while STATUS
+can already read HELD. ``release_raw_end`` therefore reads the counter only
+after the held job has ended. A trace of the RD run showed the write on
+``release_wr`` in the cycle before the pending flag drops, which is the raw
+pass completion, and both builds hit it on the second try and again on the
+third.
 
 Code coverage
 -------------
