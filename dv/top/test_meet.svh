@@ -290,17 +290,21 @@ task test_release_raw_end();
     repeat (delay) @(negedge clk);
     reg_write("CH0_RELEASE", written);
     wait_hold(1_000_000, pass, ok);
-    hit = meet_hit("release");
     check_equal(pass, Build == 0 ? 2 : 8, "pass held after");
     reg_read("CH0_RELEASE", value);
+    command("ABORT0");
+    wait_job(job.tag, 200_000, record);
+    check_equal(record.status, put("DONE_STATUS.ABORTED", 1), "record of the held job");
+
+    // The sequencer takes the release a few cycles after the APB access, and
+    // the counter shows it two cycles later still. STATUS can already read
+    // HELD by then, so the counter is read only once the job has ended.
+    hit = meet_hit("release");
     check_equal(value, written - raw_floor < 32'h8000_0000 ? written : raw_floor, $sformatf(
                 "CH0_RELEASE after 0x%08h written at entry %0d, raw pass floor 0x%08h",
                 written, hit, raw_floor));
     $display("%s: try %0d, delay %0d, CH0_RELEASE at entry %0d, %0d cycles from the raw pass end",
              test_name, tries, delay, hit, meet_offset("release"));
-    command("ABORT0");
-    wait_job(job.tag, 200_000, record);
-    check_equal(record.status, put("DONE_STATUS.ABORTED", 1), "record of the held job");
     clear_irq("HOLD");
     if (hit == 2) void'(wanted.pop_front());
     delay = next_delay(delay, "release", 2);
@@ -434,8 +438,10 @@ task test_job_end();
 endtask
 
 // RD build: ingest bursts of both channels meet corner-turn bursts while
-// reads of the channel 0 job get SLVERR. Channel 1 ingest feeds a model job
-// that runs next, channel 0 ingest goes on into its ring after the segment.
+// reads of the channel 0 job get SLVERR. AW is held from the first erroring
+// read until its response, so both kinds of burst wait when it arrives.
+// Channel 1 ingest feeds a model job that runs next, channel 0 ingest goes
+// on into its ring after the segment.
 task test_write_meet();
   tb_job plain;
   tb_job modelled;
@@ -444,6 +450,7 @@ task test_write_meet();
   longint start;
   int meets;
   int meets_error;
+  int holds;
   int plain_slot;
   int model_slot;
   int pulses;
@@ -470,10 +477,14 @@ task test_write_meet();
   wait_cycles(3000);
   meets = dut.u_axi.u_axi_chk.ingest_meets_pass;
   meets_error = dut.u_axi.u_axi_chk.ingest_meets_pass_read_error;
+  holds = mem.aw_holds_ended_by_error;
+  mem.aw_hold_on_read_error = 1;
   mem.add_error(plain.work_base, plain.work_base + 40'h7F_FFFF, 1, 0);
   wait_job(plain.tag, 2_000_000, record);
   mem.clear_errors();
+  mem.aw_hold_on_read_error = 0;
   mem.aw_stall_pct = 10;
+  check(mem.aw_holds_ended_by_error != holds, "AW hold did not end on a read error response");
   check_equal(get("DONE_STATUS.READ_ERR", record.status), 1, "READ_ERR of the plain job");
   check_equal(get("DONE_STATUS.ERR_RESP", record.status), 2, "ERR_RESP of the plain job");
   check_equal(get("DONE_STATUS.ABORTED", record.status), 0, "ABORTED of the plain job");
