@@ -281,26 +281,27 @@ been run at 256 by 256 on RTL either, so it is not yet known that the
 Results
 -------
 
-Whole-block synthesis at full size gave positive slack for every unit of
-both builds timed alone, from +92.4 ps (``lip_phgen`` of the CS build, 960,715
-cells) to over +1 ns for the FFTs. The README lists every unit. The first
-full-size run found ``lip_out`` at -199.9 ps, where one power sum register
-drove the whole partial-product array of the scale multiplier, and one more
-register stage in front of the multiply fixed it. Linked, the RD block has
-1,690,101 cells and 509 macros with a worst setup slack of +351.7 ps, and the
-CS block 2,032,883 cells and 429 macros with +92.4 ps, both inside
-``lip_phgen``. Every path between units has positive slack, and the worst
-path into any unit comes from the APB ports into ``lip_csr`` (+533.8 ps and
-+512.1 ps).
+Whole-block synthesis at full size (``make synth-rd`` and
+``make synth-cs`` with ``SYNTH_JOBS=2``) gives positive slack for every unit
+of both builds timed alone, from +296.1 ps (``lip_seq`` of the CS build) and
++298.9 ps (``lip_phgen`` of the RD build) to over +1 ns for the FFTs. The
+README lists every unit. Linked, the RD block has 1,690,069 cells and 509
+macros with a worst setup slack of +298.9 ps, and the CS block 1,697,570
+cells and 429 macros with +308.9 ps. Every path between units has positive
+slack, and the worst path into any unit comes from the APB ports into
+``lip_csr`` (+514.5 ps and +512.1 ps). The runs took 87 and 80 minutes on a
+machine shared with other builds.
 
-These figures predate three changes that have not been synthesized at full
-size since. The CS build dropped the pass R, A, W and C logic of
-``lip_phgen`` and ``lip_spmul``, ``lip_rcmc`` clears from registered
-controls, and the CS geometry engine registers its shifts by log2(N_r)
-before the subtracts that follow them. That shift and subtract stage was the
-worst path of the CS ``lip_phgen``, and after the first change a reduced-size
-run of the whole unit missed 3.0 ns on it by 69.8 ps. With the split, one
-engine alone (``make synth-phgen-cs``) has +164.9 ps.
+The CS ``lip_phgen`` (649,855 cells) now has +308.9 ps. Its geometry engines
+register their shifts by log2(N_r) ahead of the subtracts that follow them,
+and before that change a reduced-size run of the whole unit missed 3.0 ns on
+that stage by 69.8 ps. The first full-size run of the project found
+``lip_out`` at -199.9 ps, where one power sum register drove the whole
+partial-product array of the scale multiplier, and one more register stage
+in front of the multiply fixed it. Both runs were made on the RTL before two
+small later changes: the CS ``lip_spmul`` lost a flop that only its checker
+read, and the AW, AR and W skid buffers of ``lip_axi`` clear their output
+registers in reset.
 
 The ``lip_csr`` layout was run at full size, at 20 % utilization and with two
 threads. It ran with the register map of 16 geometry words and no auxiliary
@@ -314,9 +315,11 @@ cells after clock tree and hold repair, the macros, the worst setup and hold
 slack at each corner, the router violations and the wall time). Cell counts
 of units that have not been laid out come from the synthesis step alone
 (``make pnr-synth PNR_UNIT=<unit>``) or from the reduced whole-block run
-(``make synth-rd SYNTH_LOG2_N=8``), as the last column says. The only
-layout so far is the ``lip_csr`` run on the earlier register map described
-above, with two threads on a shared machine.
+(``make synth-rd SYNTH_LOG2_N=8``), as the last column says. ``lip_csr``
+ran on the earlier register map described above with two threads, and
+``lip_axi`` with four, both on a shared machine. ``lip_axi`` was laid out
+from the RTL before its skid buffers cleared their output registers in
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -339,8 +342,27 @@ above, with two threads on a shared machine.
      - 0
      - 142 min
      - ``make pnr PNR_UNIT=csr``
+   * - ``axi``
+     - 14
+     - 25,258
+     - 5
+     - +489.9, +842.3
+     - +95.0, +11.4
+     - 0
+     - 185 min
+     - ``make pnr PNR_UNIT=axi``
 
-``make pnr`` printed ``passed`` for the ``lip_csr`` run.
+``make pnr`` printed ``passed`` for both runs. The first ``lip_axi`` run
+stopped at clock tree synthesis with -188 ps of hold slack at BC. Its
+inputs go straight into registers and into the register files that track
+bursts, the port minimum delays are taken against the ideal clock, and the
+clock arrives about 215 ps late at those registers, so each such input needs
+that much of hold buffering. Repair reached the flow's cap of 20 % of the
+instances in buffers and gave up. ``syn/pnr/repair_cap.tcl`` raises the cap
+to 60 % (``PNR_MAX_BUFFER_PERCENT``) for clock tree synthesis and global
+routing, and the second run inserted 8,931 hold buffers, which is most of
+the difference between the 11,778 cells of synthesis and the 25,258 of the
+layout.
 
 The units and parts that have not been laid out are listed below with
 their cell counts, RAM macros included. The parts and ``lip_dce`` were
@@ -469,8 +491,7 @@ The following have not been laid out:
 * ``lip_ct``, ``lip_dce`` and ``lip_spmul`` have wrappers that elaborate and
   have not been laid out.
 * ``lip_route`` had a wrapper that no longer elaborated, because the CS
-  multiplier lanes 2 and 3 were missing from it. It has been fixed and has
-  not been laid out since.
-* ``lip_csr`` with the current register map, and ``lip_axi``, have not
-  finished a layout.
+  multiplier lanes 2 and 3 were missing from it. It has been fixed, and its
+  layout was started only late and is not recorded here.
+* ``lip_csr`` with the current register map has not finished a layout.
 * The CS build has no layout of any unit.

@@ -93,32 +93,45 @@ make -k -j$(nproc) ci JOBS=2
 
 `make ci` first builds the two top-level testbenches and runs lint, then
 runs test, elab, mutants and formal in one make, so that `-j` packs them onto
-the cores. The 2,048 x 2,048 runs and `test-top-sizes` set the wall time, and
-because their testbenches already exist they are the first jobs of the
-second make. `JOBS` is the `-j` of each Verilator
-C++ build. With `-k` every check runs to its verdict even after one has
-failed.
+the cores, and ends with the coverage report. The 2,048 x 2,048 runs and
+`test-top-sizes` set the wall time, and because their testbenches already
+exist they are the first jobs of the second make. `JOBS` is the `-j` of each
+Verilator C++ build. With `-k` every check runs to its verdict even after one
+has failed.
+
+CI runs the suite once with `COVERAGE=1`, and the same run gives both the
+test verdicts and the coverage data. Every unit test is instrumented. The
+top-level testbenches stay plain, because instrumentation makes them about
+four times slower, and `test-top-abort_reads`, which hits the two top-level
+cover points, runs on a third, instrumented RD testbench in place of its
+plain run (`COV_TOP_ALL=1` instruments every top-level test).
 
 Every unit test is split into a build step (`build-<unit>`) and a run step
 (`test-<unit>`). Unit binaries are compiled at `UNIT_OPT` (`-O0`, `-O1`
 for `lip_fft`), because for runs of a few seconds the compile time
-dominates. The top-level testbench stays at `-O2`.
-A change of the simulation flags, such as `COVERAGE=1`, rebuilds every
-binary.
+dominates. The top-level testbench compiles its per-cycle code at `-O2` and
+Verilator's slow code at `-O0`. A change of the simulation flags, such as
+`COVERAGE=1`, rebuilds every binary. Every unit testbench has a cycle
+watchdog at about four times its own cycle count and stops at its first
+failed check with `+stop_on_fail` (`STOP_ON_FAIL=1`), which the planted-bug
+runs use.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, test, elab, mutants and formal, the checks of CI |
+| `make ci` | lint, test, elab, mutants, formal and the coverage report, the checks of CI |
 | `make lint` | Verilator `-Wall` and slang on the RD and CS builds, waivers in `syn/lint_waivers.vlt` with reasons |
 | `make test` | every unit test (`test-<unit>`, in both builds where the unit has a `BUILD` parameter), the model checks (`test-model`) and the top-level tests (`test-top-<name>`, the `test-top-cs_*` tests on a second testbench build with `BUILD = 1`) |
 | `make elab` | Yosys with `read_slang` finds no latch, loop, undriven or multiply driven net, in both builds |
-| `make mutants` | the planted-bug table `dv/mutants/mutants.tsv`, each row on a copy against its test (`make mutant-M07` for one row). A row whose unit test does not build is reported as such, never as killed |
+| `make mutants` | the planted-bug table `dv/mutants/mutants.tsv` (deliberate test bugs), each row on a copy, built only in the build its line is compiled into, against its unit test with `+stop_on_fail` (`make mutant-M07` for one row). A build error or a time-out is reported as such, never as killed |
+| `make formal` | every SymbiYosys proof, one line each with its kind (unbounded, or bounded with its depth) and CPU time; `make formal-ct` and `make formal-ct-cs` run the corner-turn proofs of one build |
+| `make formal-faults` | each planted fault of `dv/formal/faults.tsv` on a copy of `rtl/`, which must make its proof fail (outside CI) |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst`, merged from the data of a `COVERAGE=1` run (`make COVERAGE=1 coverage` runs `make test` instrumented first, `make coverage-report` only reports), with the exclusions in `dv/coverage/exclusions.tsv`; fails under 90 % or on a cover point never hit |
 | `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
-| `make pnr PNR_UNIT=<unit>` | one unit through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
-| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst`, merged from the data of a `COVERAGE=1` build (`make COVERAGE=1 coverage` runs `make test` instrumented first), with the exclusions in `dv/coverage/exclusions.tsv`; fails under 90 % or on a cover point never hit. Not part of CI (see the known issues) |
-| `make formal` | every SymbiYosys proof, one line each with its kind (unbounded, or bounded with its depth) and CPU time; `make formal-ct` and `make formal-ct-cs` run the corner-turn proofs of one build |
+| `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_lane`, `phgen_geo`, `out_power`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
+| `make pnr-elab`, `make pnr-synth PNR_UNIT=<unit>` | every layout wrapper elaborated with slang; the flow's synthesis step alone, with its cell count |
+| `make gls-top-reset`, `make gls-top-chain` | the RD block synthesized at `LOG2_N = 8`, started from X in Icarus through reset; a top-level test on the same netlist (outside CI, see the known issues) |
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
 OpenROAD-flow-scripts with ASAP7, gcc, Python 3 with NumPy and mpmath.
@@ -152,6 +165,13 @@ RD build, top level:
 | `test-top-power8x1` | the same with 8 x 1 looks | bit-exact, 44 rows of 296 pixels, 3,619 saturated in uint16 | |
 | `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 352 rows of 37 pixels, 3,145 saturated in uint16 | |
 | `test-top-update_pass` | 512 x 512 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
+| `test-top-update_start` | UPDATE of `AZ_START` one cycle before, in and one cycle after the start of passes C and D, each cycle shown hit by the counters in `lip_seq_chk` | pass C equal to the model; pass D equal to the model with the first or the second `AZ_START`, and with the first one when the UPDATE came after the start | |
+| `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | SUBMIT accepted into the ended job's slot; the ended job's record shows a normal end; ABORT0 removes only the queued channel 0 job | |
+| `test-top-release_raw_end` | `CH0_RELEASE` write in the cycle the raw pass of a held job completes, once behind and once beyond the floor | `CH0_RELEASE` reads the further of the two values | |
+| `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
+| `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
+| `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 8 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
+| `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h` | addresses, field positions, reset values and write behaviour as specified, 804 checks | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
 | `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
@@ -181,6 +201,7 @@ CS build, top level:
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
 | `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 128 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
+| `test-top-cs_update_start`, `test-top-cs_job_end`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build | |
 | `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 
 Units and model:
@@ -202,7 +223,7 @@ Units and model:
 | `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
 | `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
 | `test-model` | CS float64 image against the NumPy chain with its own phases, two scenes | 191.9 and 173.6 dB | |
-| top tests | simulation speed | 17,000 to 29,000 cycles per second (CS 2,048 x 2,048 runs about 14,000) | |
+| `test-top-point2k`, `test-top-cs_point2k`, `test-top-random2k` | simulation speed on the shared machine (load 11 to 25 on eight cores), after the checkers stopped sampling whole arrays | 9,935, 8,964 and 16,536 cycles per second; 4 to 8 % faster than before in side-by-side runs of the first 1.5 million cycles | |
 
 The RD point and random scenes use an L-band geometry with real migration:
 0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of 1,000 Hz and
@@ -216,138 +237,160 @@ Timing and layout (ASAP7, 3.0 ns, slow corner before placement unless a
 layout is named):
 
 Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
-timed alone with its ports budgeted by `syn/pnr/constraint.sdc`
-(`make synth-rd`, `make synth-cs`):
+timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
+and timed whole (`make synth-rd`, `make synth-cs`, `SYNTH_JOBS=2`):
 
 | Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
 | --- | --- | --- | --- | --- |
-| `lip_fft` (each of two) | 303,343 | +1,065.8 ps | 303,013 | +1,058.2 ps |
-| `lip_phgen` | 316,317 | +351.7 ps | 960,715 | +92.4 ps |
-| `lip_rcmc` | 371,339 | +756.8 ps | | |
-| `lip_spmul` | 60,167 | +1,029.0 ps | 111,501 | +1,027.4 ps |
-| `lip_out` | 110,030 | +552.9 ps | 109,823 | +408.2 ps |
-| `lip_ingest` | 64,878 | +1,026.8 ps | 82,516 | +873.2 ps |
-| `lip_seq` | 72,279 | +341.6 ps | 72,219 | +330.7 ps |
+| `lip_fft` (each of two) | 303,219 | +1,044.0 ps | 303,325 | +1,035.2 ps |
+| `lip_phgen` | 316,110 | +298.9 ps | 649,855 | +308.9 ps |
+| `lip_rcmc` | 371,265 | +754.3 ps | | |
+| `lip_spmul` | 60,223 | +1,010.1 ps | 85,850 | +1,096.6 ps |
+| `lip_out` | 109,943 | +395.3 ps | 110,126 | +502.2 ps |
+| `lip_ingest` | 65,306 | +993.9 ps | 82,709 | +919.9 ps |
+| `lip_seq` | 72,454 | +353.5 ps | 72,296 | +296.1 ps |
 | `lip_ct` | 42,395 | +448.6 ps | 45,215 | +785.3 ps |
-| `lip_dce` | 20,337 | +1,094.8 ps | 19,396 | +1,079.1 ps |
-| `lip_csr` | 12,493 | +533.8 ps | 12,292 | +512.1 ps |
+| `lip_dce` | 20,356 | +1,079.1 ps | 19,396 | +1,079.1 ps |
+| `lip_csr` | 12,399 | +514.5 ps | 12,292 | +512.1 ps |
 | `lip_axi` | 11,778 | +746.5 ps | 11,782 | +738.2 ps |
-| `lip_route` | 1,381 | +991.2 ps | 1,377 | +989.8 ps |
-| whole block, linked | 1,690,101 cells, 509 macros | +351.7 ps | 2,032,883 cells, 429 macros | +92.4 ps |
-| worst path into any unit from another unit or a port | | +533.8 ps (ports into `lip_csr`) | | +512.1 ps (ports into `lip_csr`) |
+| `lip_route` | 1,381 | +991.2 ps | 1,378 | +988.6 ps |
+| whole block, linked | 1,690,069 cells, 509 macros | +298.9 ps | 1,697,570 cells, 429 macros | +308.9 ps |
+| worst path into any unit from another unit or a port | | +514.5 ps (ports into `lip_csr`) | | +512.1 ps (ports into `lip_csr`) |
 
-The linked block times every path between units, and the worst path into
-each unit is printed unit by unit. Yosys took 11 minutes for the RD build and
-38 for the CS build with three or four units at a time, and OpenSTA about 20
-minutes on each linked netlist. The first full-size run found `lip_out` at -199.9 ps, a power sum register
-driving the scale multiplier's whole partial-product array. The sums are now
-registered once more before the multiply, and the figures above are from
-after that change.
+Every unit of both builds meets 3.0 ns alone and linked, and so does every
+path between units. The runs took 87 minutes (RD) and 80 minutes (CS) on a
+machine shared with other builds, two units at a time. They were made on the
+RTL before two later changes (the CS `lip_spmul` lost a flop that only its
+checker read, and the AW, AR and W skid buffers of `lip_axi` clear their
+output registers in reset), so the `lip_spmul` and `lip_axi` rows predate
+those changes. The earlier miss of the CS `lip_phgen` at reduced size
+(-69.8 ps on the shift and subtract of its geometry engines) is gone since
+the shifts are registered ahead of the subtracts.
 
-Three RTL changes came after these runs, and a full-size `make synth-rd` or
-`make synth-cs` has not been run since. The CS build no longer carries the
-pass R, A, W and C logic of `lip_phgen` and `lip_spmul`, which it never ran,
-`lip_rcmc` clears its pipeline from registered controls, and the CS geometry
-engine registers its shifts by log2(N_r) ahead of the subtracts that used
-them in the same cycle. The CS rows of `lip_phgen`, `lip_spmul` and the
-linked block above are therefore from before those changes. The whole CS
-`lip_phgen` at `LOG2_N = 10`, run by hand through the unit scripts of
-`make synth` between the first and the third change, had 645,894 cells
-(960,183 before the first) and missed 3.0 ns by 69.8 ps on that shift and
-subtract stage. One geometry engine alone (`make synth-phgen-cs`) went from
-+4.6 ps to +164.9 ps with the third change (118,918 and 119,297 cells). `make pnr PNR_UNIT=csr` routed `lip_csr` with 0 router
-violations, +132.0 ps worst setup and +26.9 ps worst hold slack over both
-corners (see the known issues for the register map it used).
+Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
+details and the units not yet laid out in `doc/physical.rst`):
 
-Mutants: the table holds 46 rows (deliberate test bugs) drawn over every
-unit, 30 from the first draw, 9 from the new files of the CS build and the
-power output, and 8 from the lines that the CS build added inside the older
-files of `lip_ct`, `lip_route`, `lip_seq` and `lip_dce`
-(`tools/mutants.py since`), less M28 and M35, which left the table (see
-`dv/mutants/README.rst`). M15 and M48 are proved equivalent by eqy
-(`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38 are
-waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`. In the
-last `make mutants` run (inside `.ci/run` on six cores) every other row but
-M27 was caught by its test. M27 was still running when that run was stopped
-(see the known issues), and alone it is now killed (`make mutant-M27`).
+| Unit | `LOG2_N` | Cells | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `lip_csr` (earlier register map) | 14 | 16,606 | 0 | +132.0, +621.3 ps | +56.7, +26.9 ps | 0 | 142 min |
+| `lip_axi` | 14 | 25,258 | 5 | +489.9, +842.3 ps | +95.0, +11.4 ps | 0 | 185 min |
+
+Planted bugs (`make mutants`, deliberate test bugs): the table holds 53 rows
+drawn over every unit, 30 from the first draw, 9 from the new files of the
+CS build and the power output, 8 from the lines that the CS build added
+inside older files, and 8 (M49 to M56) from the lines added since that draw
+(`tools/mutants.py since`), less M28, M35 and M53, which left the table with
+their lines (see `dv/mutants/README.rst`). M15 and M48 are proved equivalent
+by eqy (`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38
+are waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`.
+Every other row was killed by its test in the last whole run or, for the
+four rows that needed a new check (M43, M51, M53, M56), in a run of its own
+after the check was added. That whole run (`make -k -j2 JOBS=1 mutants`)
+took 70 minutes of wall time and 53 minutes of CPU on the shared machine,
+where the rows had cost about two hours of one core before each row built
+one testbench and stopped at its first failed check.
+
+Formal proofs (`make formal`, details in `doc/formal.rst`): 17 proofs, each
+printed with its kind. Unbounded: the FIFO (flops and RAM) and skid buffer,
+the read side of the corner turn's idle rule in each build, the routing of
+every AW, AR, B and R of `lip_axi` to its source, and the range-look
+accumulator of `lip_out` (never read while a write to the word is in
+flight). Bounded past a whole pass at the proof size: the corner turn's
+passes A (depth 61, through the four-line write-combining buffer as built),
+B, C, D, S1 and S2 (at N_r = 4) and S3. Bounded short of a pass or a whole
+job: S1 at N_r = 8 (depth 36), the `lip_seq` queue (depth 12), and the W
+order, idle and QUIESCE rules of `lip_axi` (depth 10). `make formal-faults`
+shows that each proof fails on one planted one-line fault (14 rows, all
+caught).
+
+Coverage (`make coverage`, in CI, `doc/verification.rst`): with every unit
+test and the instrumented `test-top-abort_reads`, 4,295 of 4,295 lines and
+1,746 of 1,746 branches of `rtl/` (after the listed exclusions) and 57 of 57
+cover points, measured before the last merges added checkers and tests.
 
 ## Known issues
 
+None of these is a known data corruption or hang in the RTL. The release
+work (a layout of every unit and a gate-level run of a whole job) is not
+finished, so this tree is not a release.
+
+- Layout. `make pnr` has routed `lip_csr` once, on the register map with 16
+  geometry words and no auxiliary base (0 router violations, +132.0 ps
+  worst setup, +56.7 ps hold at WC and +26.9 ps at BC, 142 minutes). The
+  current `lip_csr` has not been laid out to the end (an earlier run passed
+  global routing at +32.8 ps setup and +31.0 ps hold and was stopped in
+  detailed routing). `lip_axi` is laid out whole at full size
+  (`make pnr PNR_UNIT=axi`, passed: 25,258 cells with 8,931 hold buffers,
+  5 macros, 0 router violations, worst setup +489.9 ps at WC, worst hold
+  +95.0 ps at WC and +11.4 ps at BC, 185 minutes), from the RTL before its
+  skid buffers cleared their output registers in reset. No other unit or
+  part has been laid out:
+  `lip_route`, `lip_dce`, `lip_ct`, `lip_spmul`, `lip_ingest`, `lip_seq`,
+  and the parts `fft_stage`, `rcmc_lane`, `phgen_geo` and `out_power`, for
+  lack of machine time (one layout at a time, and a unit of 20,000 cells
+  takes two to three hours). Two parts are still over the 60,000 cells that
+  a layout can take in 24 GB (`rcmc_lane` 98,960 and `out_power` 64,624
+  cells after the flow's synthesis, `make pnr-synth`), and so are `lip_seq`
+  and `lip_ingest` at full size, which have no parts yet.
+- Layout constraints. Port minimum delays are taken against the ideal clock,
+  so every input that goes straight into a register or macro needs about one
+  clock insertion delay (some 200 ps at BC) of hold buffers. The flow's cap
+  of 20 % of the instances for repair buffers stopped `lip_axi` at CTS with
+  -188 ps of hold slack, so `syn/pnr/repair_cap.tcl` raises it to 60 %
+  (`PNR_MAX_BUFFER_PERCENT`). `lip_axi` then took 8,931 hold buffers. The
+  flow's memory inference limit is raised to 8,192 bits for `fft` and
+  `fft_stage` only, because it takes the two twiddle tables of 256 x 32 bits
+  for memories.
+- Gate-level. `make gls-top-reset` runs the RD block synthesized at
+  `LOG2_N = 8` with the five largest datapath units (`lip_fft` twice,
+  `lip_rcmc`, `lip_phgen`, `lip_out`, 1.28 million cells) kept at RTL,
+  because the whole 1.56 million-cell netlist does not fit in memory in
+  either simulator here. It passes (294 checks) since the `lip_axi` skid
+  buffers clear their payload in reset; before that, `m_axi_awid`,
+  `m_axi_awlen`, `m_axi_arlen` and `m_axi_wlast` stayed X after reset.
+  `make gls-top-chain` (the `preload` test at 256 x 256 on the same mixed
+  netlist) has not completed: its C++ build did not finish in the time
+  given, and the test has not been run at 256 x 256 on RTL either.
+- CI time. @@CI@@
+- Coverage in CI counts the unit tests and one instrumented top-level test
+  (`test-top-abort_reads`). The other top-level tests run plain, because an
+  instrumented top-level testbench runs about four times slower. With every
+  top-level test instrumented (`COV_TOP_ALL=1`) the suite took 110 minutes on
+  the shared machine without the 2,048 x 2,048 runs.
+- Formal. The queue proof of `lip_seq` is bounded at 12 cycles, which reaches
+  a full queue with jobs of both channels and ABORT of either channel, but
+  no job gets past its second pass. Later passes, holds, RESUME and UPDATE
+  rest on the unit test and the bound checker. Only the RD sequencer is
+  proved. The W order, idle and QUIESCE rules of `lip_axi` are bounded at 10
+  cycles on queues of two bursts, and the error event and a reset in
+  mid-traffic are outside that harness. The launch-spacing rule that the
+  accumulator proof of `lip_out` assumes is checked by an assertion in every
+  power pass, not proved. The corner-turn proofs hold sample data at zero, so
+  no proof checks that data passes through intact (simulation does).
+- With eight jobs queued, a SUBMIT that takes the slot of a job ending in the
+  same cycle, together with an ABORT of both channels in that cycle, ends
+  nine jobs at once, and the oldest completion record is overwritten as the
+  interface specification's record overflow rule states.
+- The interface specification states the outcome of an UPDATE in the same
+  cycle as a pass start, and `doc/design.rst` that an UPDATE one cycle before
+  a start applies from the following pass. `test-top-update_start` accepts
+  the old or the new set one cycle before and in the start cycle, and only
+  the old set one cycle after. The widths of the `JOB_*_BASE_LO/HI` staging
+  registers and the read value of the write-only registers (`CMD`,
+  `DONE_POP`) are not given by the interface specification, so
+  `test-top-regmap` checks only their addresses and reset values.
 - `make test-top-large` (a 16,384 x 512 job after a 1,024 x 512 one) runs
   outside `make test` because it is too long for CI. It passes bit-exact
   at every pass of both jobs and took 50 minutes on the shared machine. Both
   size tests change the size along range only, with 512 pulses, because the
   scene's aperture needs N_p of at least 512 and 16,384 x 16,384 would take
   hours.
-- `make pnr` has completed one unit, `lip_csr`, with 0 router violations and
-  no negative setup or hold slack at either corner (+132.0 ps setup and
-  +56.7 ps hold at WC, +26.9 ps hold at BC), in 142 minutes. That run used
-  the register map with 16 geometry words and no auxiliary base, so the
-  current `lip_csr` (32 words and the auxiliary base) has not been laid out
-  to the end. A run of `make pnr PNR_UNIT=csr` on it (20,711 cells) passed
-  global routing with +32.8 ps setup and +31.0 ps hold slack and was stopped
-  in the second iteration of detailed routing (5,210 violations after the
-  first) after 151 minutes, to free the machine for the CI measurements.
-  No other unit has a layout, and the gate-level run of a top-level test on a
-  synthesized netlist has not been done (only `make gls-csr`).
-- `make coverage` is not in CI. An instrumented build of the top-level
-  testbench did not finish compiling within 40 minutes on the shared machine
-  (one `-Os` file of Verilator's slow code alone), instrumented unit builds
-  took about twice as long as plain ones, and CI is already over its
-  two-core aim without coverage. Its figures come from the unit tests alone,
-  run on the coverage branch before the RTL clean-up was merged (the phgen
-  compressor move and the geometry engine split came later): 4,318 of 4,321
-  lines (99.9 %) and 1,763 of 1,766 branches (99.8 %), with 55 of the 57
-  cover points hit. The two top-level cover points (an abort with 128 reads
-  in flight, and the other channel's job completing after it) and the lines
-  of `lip_top.sv` need the top-level tests, which have not run instrumented,
-  so `make coverage` on unit data fails on those points. Three holes are
-  open: the geometry engine's divide step with a saturated quotient, an
-  infinity or NaN through the inverse FFT scaling, and one `else` branch of
-  `lip_ingest_slot`.
-- In `make formal` the corner-turn proofs of pass A (40 cycles) and passes S1
-  and S2 (36 cycles) are bounded short of a whole pass to fit the CI budget
-  (A ends at cycle 59 at the proof sizes), so the check that every block is
-  written by the end of those passes is not reached. Passes B, C, D and S3
-  are bounded just past a whole pass. No corner-turn property is proved
-  unbounded, because PDR did not converge on them. `lip_seq` and `lip_axi`
-  have no formal proof.
-- CI time misses both aims, and no run on eight free cores was made. On the
-  final tree, `.ci/run` on six cores (`taskset -c 2-7`, while a two-core run
-  used the other two) finished every check but one planted bug within 45
-  minutes: lint, both testbench builds, all top-level tests (the four
-  2,048 x 2,048 runs first, done after 13 minutes), elab, 45 of the 46
-  mutant rows, every unit test and `make formal`. The last row, M27 (an
-  extra generate loop in the phgen compressor tree), was still running its
-  unit test after 22 minutes, because the mutant makes Verilator evaluate
-  multiply driven logic very slowly and the test goes on through every case
-  after its first failures; it was stopped there, so that run has no
-  end-to-end time. The phgen unit test now ends after 1,000 failed checks,
-  and `make mutant-M27` then kills M27 in under a minute. The two-core run (`taskset -c 0,1`) of the same tree had
-  finished lint, elab, both testbench builds and all top-level tests after
-  49 minutes, with the unit tests, the 46 mutant rows and `make formal`
-  still to run, when it was stopped for lack of time. By
-  the six-core run, the mutant rows alone take about two hours of one core,
-  so two cores need about two hours in all, over the 100 minutes aimed at
-  and at CI's limit of 120. An earlier two-core run, before the long runs
-  were started first and before the corner-turn and phgen unit tests ended
-  on a hung pass, had done 34 of 39 rows and none of the long runs after 81
-  minutes. The mutant rows are the cost to cut next (each rebuilds its unit
-  test in both builds at `-O0`, and a killed row still runs its whole test).
-  One failure of that run, `test-top-cs_abort` (the output handshake check
-  of `lip_spmul` fired after a stop in the CS build), was fixed afterwards;
-  the check had been paused by logic the CS build no longer contains, and
-  the fixed test passes (`make test-top-cs_abort`, 44 passed, 0 failed).
+- Simulation speed. About 94 % of a top-level cycle is the verilated RTL and
+  its checkers, so the testbench offers little more to gain. Removing the
+  checkers' whole-array sampling gave 4 to 8 %.
 - `test-top-abort_reads` and `test-top-cs_abort` see exactly 128 reads in
   flight at the abort, so the corner turn meets the requirement with no
   margin in passes B and S1.
-- `test-top-stats` disables a channel only between packets, so in the RD
-  build a pulse cut by ENABLE falling is not compared with the model at the
-  top level (`test-top-cs_disable` does this in the CS build).
-- The interface specification now says when a `CHn_CTRL.ENABLE` write
-  applies to the stream (from the second cycle after its access phase), but
-  no test sends a packet exactly at that boundary. The ingest tests leave 32
-  cycles between an ENABLE write and the next packet.
 - The CS write error tests put errors only on group writes that are made in
   one part. Where a pending job's last pulse allows an early write, the
   number of error responses depends on the split, which the specification
@@ -357,22 +400,13 @@ M27 was caught by its test. M27 was still running when that run was stopped
   the band by up to 1/D, so the window edges cut a little of it.
 - At the top level the power formats run with the looks 1 x 1, 8 x 1,
   1 x 8, 3 x 5 and 8 x 8 on one scene size. Every other look count is
-  covered at unit level (`test-out`). The power path's ready margin of 12
-  blocks and the rule that a line is at least 256 beats long, which keeps the
-  range-look accumulator reads and writes apart, are argued by reasoning and
-  checked by assertions, not proved.
-- The meeting points of the interface specification that need two requests
-  in one cycle (UPDATE at a pass start, SUBMIT or ABORT in the cycle a job
-  ends, a CHn_RELEASE write as a raw pass completes) are not aimed at by any
-  top-level test. The order of the commands within one CMD write is checked
-  by `test-top-update_pass`.
+  covered at unit level (`test-out`).
 - Size: `lip_rcmc` keeps its window buffers in flip-flops (about 52,000),
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, and the CS
-  build's three geometry engines are about 119,000 cells each. `lip_out` grew
-  to about 110,000 cells with the power path.
-- Planted bugs: M28 left the table because its line was rewritten, and no
-  new draw was made for the lines that replaced it. M27 was last run alone
-  (`make mutant-M27`, killed), not inside a whole `make mutants` run.
-- Logic written twice that could become one piece: the memory helpers in
-  `dv/model/lip_cs.c` and `dv/model/lip_model.c`, and the two corner-turn
-  formal harnesses.
+  build's three geometry engines are about 119,000 cells each. `lip_out` is
+  about 110,000 cells with the power path.
+- Planted bugs: M56 is killed by a white-box assertion of the clear rule in
+  `lip_rcmc_chk`, because the fault is otherwise equivalent after reset.
+- Per-block write tracking in `lip_ct_chk` runs only where `LOG2_N` is 9 or
+  less (the unit test). At the top level only the untracked corner-turn
+  assertions run.
