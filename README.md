@@ -166,7 +166,7 @@ RD build, top level:
 | `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 352 rows of 37 pixels, 3,145 saturated in uint16 | |
 | `test-top-update_pass` | 512 x 512 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
 | `test-top-update_start` | UPDATE of `AZ_START` one cycle before, in and one cycle after the start of passes C and D, each cycle shown hit by the counters in `lip_seq_chk` | pass C equal to the model; pass D equal to the model with the first or the second `AZ_START`, and with the first one when the UPDATE came after the start | |
-| `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | SUBMIT accepted into the ended job's slot; the ended job's record shows a normal end; ABORT0 removes only the queued channel 0 job | |
+| `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | passed (107 checks) before the job-queue checker of `lip_seq_chk` was merged; with it, fails on that checker's `record_per_job` (see the known issues) | |
 | `test-top-release_raw_end` | `CH0_RELEASE` write in the cycle the raw pass of a held job completes, once behind and once beyond the floor | `CH0_RELEASE` reads the further of the two values | |
 | `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
@@ -201,7 +201,7 @@ CS build, top level:
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
 | `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 128 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
-| `test-top-cs_update_start`, `test-top-cs_job_end`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build | |
+| `test-top-cs_update_start`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap`, `test-top-cs_job_end` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build, `test-top-cs_job_end` included | |
 | `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 
 Units and model:
@@ -303,10 +303,12 @@ order, idle and QUIESCE rules of `lip_axi` (depth 10). `make formal-faults`
 shows that each proof fails on one planted one-line fault (14 rows, all
 caught).
 
-Coverage (`make coverage`, in CI, `doc/verification.rst`): with every unit
-test and the instrumented `test-top-abort_reads`, 4,295 of 4,295 lines and
-1,746 of 1,746 branches of `rtl/` (after the listed exclusions) and 57 of 57
-cover points, measured before the last merges added checkers and tests.
+Coverage (`make coverage`, in CI, `doc/verification.rst`): a run with every
+simulation instrumented (`COV_TOP_ALL=1`, every unit test in both builds and
+31 top-level tests, without the 2,048 x 2,048 runs) gave 4,295 of 4,295
+lines and 1,746 of 1,746 branches of `rtl/` after the listed exclusions, and
+57 of 57 cover points, before the last merges added checkers and tests.
+@@COV@@
 
 ## Known issues
 
@@ -371,6 +373,16 @@ finished, so this tree is not a release.
   same cycle, together with an ABORT of both channels in that cycle, ends
   nine jobs at once, and the oldest completion record is overwritten as the
   interface specification's record overflow rule states.
+- `test-top-job_end` and `test-top-cs_job_end` fail and are listed in
+  `KNOWN_FAILING`. Both passed (107 checks each) on the checkers of their own
+  branch. The job-queue model that the formal work added to `lip_seq_chk`
+  (`record_per_job`) fires on the first try, where a SUBMIT with eight jobs
+  queued arrives two cycles before a channel 0 job ends (RD build at cycle
+  1,318,733, CS build at 1,170,017, seeds 45 and 54). Whether the model or
+  `lip_seq` is at fault is not known yet. The model takes a SUBMIT before the
+  records of the same cycle, so it cannot follow a SUBMIT into the slot of a
+  job that ends in that cycle, which the interface specification allows, and
+  that is the first thing to check.
 - The interface specification states the outcome of an UPDATE in the same
   cycle as a pass start, and `doc/design.rst` that an UPDATE one cycle before
   a start applies from the following pass. `test-top-update_start` accepts
