@@ -67,7 +67,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 PNR_UTIL_csr = 20
 PNR_UTIL_axi = 35
-PNR_UTIL_route = 30
+# lip_route has about 3,400 ports for 1,400 cells, so its die is sized by
+# the pin perimeter, not by the cells
+PNR_UTIL_route = 2
 export CORE_UTILIZATION ?= $(or $(PNR_UTIL_$(PNR_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
