@@ -30,15 +30,22 @@ FORMAL_SOURCES := $(wildcard dv/formal/*/*.sv dv/formal/*/*.sby rtl/*.sv rtl/*/*
 # A proof that fails, stays undecided or runs out of time writes its status
 # and still succeeds as a make step, so every proof gets its line. The
 # summary then fails the target and removes that result, so the proof runs
-# again next time.
+# again next time. Yosys once died with a segmentation fault while building
+# a model that it built cleanly on every other run, so a proof whose tool
+# crashed is run once more, and its line says so. A second crash is an ERROR.
 $(FORMAL_DIR)/%.result: $(FORMAL_SOURCES)
 	@mkdir -p $(FORMAL_DIR)
-	@rm -rf $(FORMAL_DIR)/$*
 	@cd dv/formal/$(call formal_field,$*,2) && \
-	timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$* \
+	for attempt in 1 2; do \
+	  rm -rf $(abspath $(FORMAL_DIR))/$*; \
+	  timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$* \
 		$(call formal_field,$*,3).sby $(call formal_field,$*,4) \
 		> $(abspath $(FORMAL_DIR))/$*.log 2>&1; \
-	rc=$$?; \
+	  rc=$$?; \
+	  grep -q 'finished (returncode=-11)' $(abspath $(FORMAL_DIR))/$*.log || break; \
+	  cp $(abspath $(FORMAL_DIR))/$*.log $(abspath $(FORMAL_DIR))/$*.crash.log; \
+	done; \
+	note=; [ $$attempt -eq 2 ] && note=", rerun after a tool crash"; \
 	times > $(abspath $(FORMAL_DIR))/$*.times; \
 	seconds=$$(tail -1 $(abspath $(FORMAL_DIR))/$*.times | awk '{ for (i = 1; i <= 2; i++) { split($$i, t, /[ms]/); s += 60 * t[1] + t[2] } } END { printf "%d", s + 0.5 }'); \
 	status=$$(cut -d' ' -f1 $(abspath $(FORMAL_DIR))/$*/status 2>/dev/null); \
@@ -47,7 +54,7 @@ $(FORMAL_DIR)/%.result: $(FORMAL_SOURCES)
 	config=$(abspath $(FORMAL_DIR))/$*/config.sby; \
 	if grep -q '^mode prove' $$config 2>/dev/null; then kind=unbounded; \
 	else kind="bounded, depth $$(awk '$$1 == "depth" { print $$2 }' $$config 2>/dev/null)"; fi; \
-	printf '%-8s %-12s %-20s %5d s CPU\n' "$$status" "$*" "$$kind" $$seconds > $@
+	printf '%-8s %-12s %-20s %5d s CPU%s\n' "$$status" "$*" "$$kind" $$seconds "$$note" > $@
 
 .PHONY: formal formal-ct formal-ct-cs formal-faults
 formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_NAMES)))

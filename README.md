@@ -308,7 +308,8 @@ simulation instrumented (`COV_TOP_ALL=1`, every unit test in both builds and
 31 top-level tests, without the 2,048 x 2,048 runs) gave 4,295 of 4,295
 lines and 1,746 of 1,746 branches of `rtl/` after the listed exclusions, and
 57 of 57 cover points, before the last merges added checkers and tests.
-@@COV@@
+The `.ci/run` on six cores below printed 4,291 of 4,291 lines, 1,744 of
+1,744 branches and 57 of 57 cover points from CI's own instrumented run.
 
 ## Known issues
 
@@ -353,7 +354,28 @@ finished, so this tree is not a release.
   `make gls-top-chain` (the `preload` test at 256 x 256 on the same mixed
   netlist) has not completed: its C++ build did not finish in the time
   given, and the test has not been run at 256 x 256 on RTL either.
-- CI time. @@CI@@
+- CI time misses its aims, and the two-core limit of 120 minutes is not
+  shown to hold. Two runs of `.ci/run` were made on clean clones while the
+  machine also ran a layout and other builds. On two cores
+  (`taskset -c 0,1`, the tree after the planted-bug and coverage changes),
+  the three testbench builds and lint took 31 minutes, and after 77 minutes
+  three of the four 2,048 x 2,048 runs were done, with the fourth,
+  `test-top-sizes`, the short top-level tests, the unit tests, the 53
+  planted-bug rows, elab, formal and the coverage report still to run, so
+  two cores need well over the 100 minutes aimed at. By the CPU times
+  measured for each part (testbench builds about 30 CPU minutes, long runs
+  about 45, short top-level tests about 40, instrumented unit tests about
+  35, planted-bug rows 53, formal about 13), the suite is about 215 CPU
+  minutes, so even two free cores need close to 110 minutes. On six cores
+  (`taskset -c 2-7`, the tree before the last testbench fixes) the long runs
+  were done after 48 minutes and the whole run ended after 4,415 s (74
+  minutes). In that run every check passed but three: `test-top-job_end`
+  and `test-top-cs_job_end` (now in `KNOWN_FAILING`, see below) and the
+  proof `ct_pass_c`, where Yosys died with a segmentation fault while
+  building the model. The same proof passed twice when run again alone, and
+  a proof whose tool crashes is now run once more. No run on eight free cores was
+  made. The costs to cut next are the planted-bug builds (83 % of their
+  time) and the short top-level tests, which each run a whole job.
 - Coverage in CI counts the unit tests and one instrumented top-level test
   (`test-top-abort_reads`). The other top-level tests run plain, because an
   instrumented top-level testbench runs about four times slower. With every
