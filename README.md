@@ -283,9 +283,9 @@ inside older files, and 8 (M49 to M56) from the lines added since that draw
 their lines (see `dv/mutants/README.rst`). M15 and M48 are proved equivalent
 by eqy (`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38
 are waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`.
-Every other row was killed by its test in the last whole run or, for the
-four rows that needed a new check (M43, M51, M53, M56), in a run of its own
-after the check was added. That whole run (`make -k -j2 JOBS=1 mutants`)
+Every other row was killed by its test in the last whole run, inside the
+six-core `.ci/run` described in the known issues (`mutants: 53 passed,
+0 failed`). That whole run (`make -k -j2 JOBS=1 mutants`)
 took 70 minutes of wall time and 53 minutes of CPU on the shared machine,
 where the rows had cost about two hours of one core before each row built
 one testbench and stopped at its first failed check.
