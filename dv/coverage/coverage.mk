@@ -34,7 +34,8 @@ $(TB_BIN) $(TB_CS_BIN) $(DCE_BUILD)/Vtb_dce $(DCE_BUILD)/Vtb_dce_cs $(FFT_BUILD)
 
 # The instrumented top-level testbench simulates about four times slower than
 # the plain one, which the 2,048 x 2,048 runs cannot afford in CI. So with
-# COVERAGE=1 the top-level testbenches stay plain, and the tests named in
+# COVERAGE=1 the top-level testbenches stay plain (their flags are chosen in
+# dv/top/top.mk), and the tests named in
 # COV_TOP_TESTS (name:seed, as in top.mk) run on an instrumented RD testbench
 # in place of their plain run. COV_TOP_ALL=1 instruments every top-level test.
 COV_TOP_TESTS ?= abort_reads:24
@@ -42,8 +43,6 @@ COV_TB_BUILD := $(BUILD_DIR)/tb-cov
 COV_TB_BIN := $(COV_TB_BUILD)/Vtb_top
 
 ifeq ($(COVERAGE)$(COV_TOP_ALL),10)
-$(TB_BIN) $(TB_CS_BIN): VFLAGS_SIM := $(VFLAGS_PLAIN)
-
 $(COV_TB_BIN): $(TB_DEPS) $(COV_STAMP)
 	@mkdir -p $(COV_TB_BUILD)
 	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(COV_TB_BUILD)/obj -o $(COV_TB_BIN) \
