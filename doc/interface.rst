@@ -24,7 +24,8 @@ All ports are synchronous to ``clk``. The top module is ``lip_top``.
      - one clock domain, 333 MHz
    * - ``s_apb_*``
      - APB4 slave, 16-bit byte address, 32-bit data
-     - registers, no wait states, ``pslverr`` on unmapped addresses
+     - registers, ``pslverr`` on unmapped addresses, wait states only
+       after SUBMIT and UPDATE (see Queue slots)
    * - ``m_axi_*``
      - AXI4 master, 256-bit data, 40-bit address, 4-bit ID
      - INCR bursts of 32-byte beats, no 4 KB crossing
@@ -54,9 +55,10 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``. While it is low,
 ``s_apb_pready``, ``s0_axis_tready``, ``s1_axis_tready``, every
 ``m_axi_*valid``, ``m_axi_bready`` and ``m_axi_rready`` are low, so no port
-accepts or offers a transfer. Reset clears every control register, counter,
-queue slot and status bit. Memory contents and the spectrum store are not
-cleared. In the first cycle after ``rst_n`` rises the block accepts an APB
+accepts or offers a transfer. Reset clears every control register (the job
+staging bank included), counter and status bit, the queue and the completion
+records. Memory contents, the
+spectrum store and the parameter rows of the queue slots are not cleared. In the first cycle after ``rst_n`` rises the block accepts an APB
 access and a stream beat.
 
 The memory port cannot abandon a transfer, so ``rst_n`` must be asserted
@@ -365,7 +367,7 @@ Global registers:
      - STATUS
      - RO
      - 0 IDLE, 1 ACTIVE, 2 HELD, 3 QUIESCED, 7:4 QUEUE_COUNT, 11:8 PASS,
-       14:12 SLOT, 19:16 DONE_COUNT
+       14:12 SLOT, 20:16 DONE_COUNT
    * - 0x018
      - SUBMIT_RESULT
      - RO
@@ -400,7 +402,8 @@ CMD bits are pulses. Writing several at once acts in the order SUBMIT, UPDATE,
 RESUME, ABORT. A SUBMIT or UPDATE result is in place two cycles after the
 APB write completes, which is in time for the next access. ``DONE`` of each
 result is cleared by the next request of its kind and set again with its
-result.
+result. The access that follows an accepted SUBMIT or UPDATE waits for the
+copy into the queue slot (see Queue slots).
 
 ``STATUS.IDLE`` is 1 when nothing is outstanding on the memory port.
 ``STATUS.QUIESCED`` is ``CTRL.QUIESCE`` and IDLE. QUEUE_COUNT counts queued
@@ -480,7 +483,7 @@ Channel registers, at 0x040 for channel 0 and 0x060 for channel 1:
      - RW
      - how far behind a duplicate may be, reset value 16
 
-Completion records, one per ended job, oldest first, up to eight:
+Completion records, one per ended job, oldest first, up to 16:
 
 .. list-table::
    :header-rows: 1
@@ -515,8 +518,9 @@ Completion records, one per ended job, oldest first, up to eight:
      - WO
      - any write removes the oldest record
 
-The record registers show the oldest record while DONE_TAG.VALID is 1. If a
-job ends while eight records are waiting, the oldest is overwritten.
+The record registers show the oldest record while DONE_TAG.VALID is 1. A
+DONE_POP with no record waiting has no effect. Records are never overwritten,
+because SUBMIT keeps room for the record of every job it accepts (see Jobs).
 
 Job staging bank, written by firmware before SUBMIT:
 
@@ -697,6 +701,18 @@ first failing check gives the reason:
    * - QUEUE_FULL
      - 1
      - fewer than eight jobs are queued or active
+   * - RECORD_FULL
+     - 13
+     - the jobs queued or active plus the records waiting are fewer than 16
+
+The checks see the queue as it stands in the request cycle, which is the
+cycle after the access phase of the CMD write. A job that ends in the request
+cycle (its completion record is written in that cycle) has left the queue, so
+its slot is free for the SUBMIT and it counts once, as a record. RECORD_FULL
+therefore compares ``QUEUE_COUNT`` + ``DONE_COUNT`` with 16, and a DONE_POP
+whose write completed before the CMD write has removed its record already.
+Every accepted job thus has room for its record, and firmware may leave up
+to eight records unread with eight jobs queued.
 
 An accepted job gets the queue slot number in ``SUBMIT_RESULT.SLOT``. Jobs run
 one at a time in submission order, whatever their channel. A job's raw pass
@@ -705,7 +721,8 @@ too.
 
 UPDATE copies the staging geometry words (``JOB_GEO0`` to ``JOB_GEO31``) and
 ``JOB_AZ_START`` into the queued or active job in slot ``UPDATE_SLOT``. The new
-values are used from that job's next pass start. UPDATE to a slot that holds no
+values are used from the pass start that the cut-off under Queue slots gives,
+never inside a pass. UPDATE to a slot that holds no
 job fails with NO_JOB (12), and one whose AZ_START is not below the job's N_p
 fails with BAD_TRIM (10). A failed UPDATE changes nothing.
 
@@ -715,6 +732,79 @@ the job. At a hold ``STATUS.HELD`` and
 ``IRQ_STATUS.HOLD`` are set, every write of the finished pass has its B
 response, and memory reflects the pass exactly. RESUME continues with the next
 pass. RESUME while not held has no effect.
+
+Queue slots
+^^^^^^^^^^^
+
+Each queue slot keeps its job's parameter set in a RAM, 26 rows of 64 bits.
+An accepted SUBMIT copies the staging bank into the slot's 26 rows, and an
+accepted UPDATE copies the geometry words and ``AZ_START``, which fill 17 of
+them, one row per cycle. Every pass start loads the slot's 26 rows into the
+active parameter bank the same way, and a pass uses that bank only. One
+engine makes the copies and the loads, one at a time, so the bank never holds
+a mix of two sets and no load reads a row that a copy is writing.
+
+Cycles below are counted from the access phase of the CMD write, cycle 0
+(PSEL, PENABLE and PREADY high). The request cycle is cycle 1. The copy of an
+accepted request is granted in cycle 2 if no load runs then, and it writes
+its rows in cycles 4 to 29 for SUBMIT and 4 to 20 for UPDATE. When SUBMIT
+and UPDATE are written together, the UPDATE copy is granted in cycle 30,
+right after the SUBMIT copy. A load granted in cycle G reads the rows in
+cycles G + 1 to G + 26 and its pass starts in cycle G + 29. The engine takes
+a waiting copy ahead of a waiting load. It grants the next request 28 cycles
+after the grant of a SUBMIT copy, 19 after an UPDATE copy and 27 after a
+load, or in the cycle after a load is cancelled.
+
+The APB access that follows a CMD write with an accepted SUBMIT or UPDATE,
+whatever its address, is held with PREADY low until the cycle after the last
+row of the copy is written. It completes in cycle 30 after a SUBMIT, 21 after
+an UPDATE and 49 after both, at the earliest. A load granted in cycle 1 or
+before delays the copies by up to 26 cycles, so the access completes by
+cycle 75, and an access phase that begins in cycle 2 sees PREADY low for at
+most 73 cycles. The staging bank therefore cannot change under a copy, and
+the access that waited already sees the result. After a rejected request
+there is no wait.
+
+The sequencer asks for the load of a job's first pass once the job is the
+oldest in the queue, its SUBMIT copy is written and no job is active. It asks
+for the load of a later pass in the cycle after the previous pass completes,
+or after the request cycle of RESUME at a hold, and for the raw pass not
+before ingest has finished the segment. The load is granted in the cycle it is asked for unless a copy runs
+or waits then, and 47 cycles later at most (a SUBMIT copy and an UPDATE copy
+from one CMD write). The pass therefore starts 29 to 76 cycles after its load
+was asked for. A job is active from the grant of its first load, and
+``STATUS`` shows it as active from the next cycle.
+
+The cut-off for UPDATE is the load grant. An UPDATE reaches the first pass
+start of its job whose load is granted after the UPDATE's request cycle. A
+load granted in the request cycle or before it runs with the old values, and
+the copy waits for it. For example, an UPDATE in the held pass boundary
+reaches the next pass, and so does an UPDATE whose request cycle is G - 1 for
+a load that would be granted in G, because the copy is granted first and the
+load waits for it. An UPDATE whose request cycle is G or G + 1 reaches only
+the pass after.
+
+ABORT of the active job's channel whose request cycle falls in a load, from
+its grant G to G + 28, cancels the load. The pass does not start, and the job
+ends with ABORTED and one record, as a stop at a pass boundary. When that is
+the job's first load, the job has made no memory traffic. An ABORT whose
+request cycle is the cycle a first load would be granted removes the job
+while it is still queued, with the same record.
+
+Jobs that end in the same cycle write their records in this order: the
+active job, then the queued jobs that ABORT removes in submission order, a
+job submitted in that cycle last. With eight jobs queued, one CMD write with
+SUBMIT, ABORT0 and ABORT1 whose request cycle is the cycle the active job
+ends gives nine records in one cycle: the active job's, the seven queued
+jobs' and the new job's, all but the first with ABORTED. The new job takes
+the ended job's slot, so two of these records name the same slot. A copy
+whose job is removed still runs, and the next access waits for it.
+
+A reset abandons a copy or a load. The queue and the record store are empty
+after reset, and an access that was held completes in the first cycle after
+``rst_n`` rises, like any access in that cycle. Rows written before the reset
+stay in the RAM, and no job reads a slot's rows before its own SUBMIT copy is
+written.
 
 Pass program
 ------------
@@ -994,13 +1084,22 @@ Where requests can meet on one resource, the outcome is:
 
    * - Case
      - Outcome
-   * - UPDATE in the same cycle as the job's pass start
-     - the pass start loads either the old or the new set, never a mix; the
-       update always applies from the following pass start at the latest
+   * - UPDATE whose request cycle is the cycle a load of its job is granted
+     - the load and its pass use the old values; the update reaches the next
+       pass start (see Queue slots)
+   * - UPDATE one cycle before a load would be granted
+     - the copy goes first, and the load waits and uses the new values
+   * - ABORT during a load of the channel's active job
+     - the load is cancelled and the job ends with one ABORTED record
    * - SUBMIT with eight jobs queued or active
      - rejected with QUEUE_FULL, queue unchanged
+   * - SUBMIT with QUEUE_COUNT + DONE_COUNT at 16
+     - rejected with RECORD_FULL, queue unchanged
    * - SUBMIT in the cycle a job ends
-     - the ended job's slot is free for that SUBMIT
+     - the ended job's slot is free for that SUBMIT, and the ended job counts
+       as a record for RECORD_FULL
+   * - several jobs end in one cycle
+     - their records are written in the order given under Queue slots
    * - ABORT in the cycle the active job ends normally
      - the job's record shows a normal end; ABORT then removes the channel's
        queued jobs only

@@ -146,6 +146,47 @@ package lip_pkg;
     logic [GEO_WORDS-1:0][31:0] geo;
   } job_prm_t;
 
+  // Staging fields that SUBMIT and UPDATE check in lip_seq. The rest of the
+  // staging bank reaches lip_seq only as rows of the slot copy.
+  typedef struct packed {
+    logic [15:0] tag;
+    logic channel;
+    job_mode_t mode;
+    out_fmt_t out_fmt;
+    logic [2:0] looks_rg_m1;
+    logic [2:0] looks_az_m1;
+    log2n_t log2_nr;
+    log2n_t log2_np;
+    logic [LOG2_N_MAX:0] chirp_len;
+    logic [LOG2_N_MAX:0] aperture;
+    index_t az_start;
+    logic [31:0] p0;
+    logic [31:0] out_stride;
+    logic [5:0] base_low;
+  } job_stage_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic job_stage_t stage_view(job_prm_t prm);
+    job_stage_t view;
+    view.tag = prm.tag;
+    view.channel = prm.channel;
+    view.mode = prm.mode;
+    view.out_fmt = prm.out_fmt;
+    view.looks_rg_m1 = prm.looks_rg_m1;
+    view.looks_az_m1 = prm.looks_az_m1;
+    view.log2_nr = prm.log2_nr;
+    view.log2_np = prm.log2_np;
+    view.chirp_len = prm.chirp_len;
+    view.aperture = prm.aperture;
+    view.az_start = prm.az_start;
+    view.p0 = prm.p0;
+    view.out_stride = prm.out_stride;
+    view.base_low = prm.work_base[5:0] | prm.out_base[5:0] | prm.rtable_base[5:0] |
+        prm.atable_base[5:0] | prm.dce_base[5:0] | prm.aux_base[5:0];
+    return view;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Per-channel ingest configuration, from registers
   typedef struct packed {
     logic enable;
@@ -205,7 +246,8 @@ package lip_pkg;
     RSN_NR_MISMATCH = 4'd9,
     RSN_BAD_TRIM = 4'd10,
     RSN_BAD_FORMAT = 4'd11,
-    RSN_NO_JOB = 4'd12
+    RSN_NO_JOB = 4'd12,
+    RSN_RECORD_FULL = 4'd13
   } reason_t;
 
   // Job completion status
@@ -230,9 +272,102 @@ package lip_pkg;
     logic [31:0] nonfinite_count;
   } job_record_t;
 
-  // Queue
+  // Queue and completion records
   localparam int QUEUE_DEPTH = 8;
+  localparam int DONE_DEPTH = 16;
   typedef logic [2:0] slot_t;
+  typedef logic [4:0] rec_count_t;
+
+  // Parameter set of a queue slot as rows of the slot RAM. Row 0 holds the
+  // fields that steer the queue and the pass program, and rows 1 to 17 hold
+  // exactly what UPDATE copies (AZ_START, then the geometry words).
+  localparam int PRM_ROW_W = 64;
+  localparam int PRM_ROWS = 26;
+  localparam int PRM_UPDATE_FIRST = 1;
+  localparam int PRM_UPDATE_ROWS = 17;
+  localparam int PRM_ROW_BITS = 5;
+  typedef logic [PRM_ROW_W-1:0] prm_row_t;
+  typedef logic [PRM_ROW_BITS-1:0] prm_row_idx_t;
+
+  localparam prm_row_idx_t GEO_ROW = prm_row_idx_t'(PRM_UPDATE_FIRST + 1);
+
+  function automatic prm_row_t prm_row(job_prm_t prm, prm_row_idx_t row);
+    prm_row_t data;
+    logic [3:0] geo_pair;
+    data = '0;
+    geo_pair = 4'(row - GEO_ROW);
+    if (row >= GEO_ROW && row < GEO_ROW + prm_row_idx_t'(GEO_WORDS / 2)) begin
+      for (int pair = 0; pair < GEO_WORDS / 2; pair++) begin
+        if (geo_pair == 4'(pair)) data = {prm.geo[2*pair+1], prm.geo[2*pair]};
+      end
+    end else begin
+      case (row)
+        5'd0:
+        data[58:0] = {
+          prm.log2_nr, prm.log2_np, prm.p0, prm.hold_raw, prm.mode, prm.channel, prm.tag
+        };
+        5'd1: data[LOG2_N_MAX-1:0] = prm.az_start;
+        5'd18:
+        data[38:0] = {
+          prm.chirp_len, prm.aperture, prm.looks_az_m1, prm.looks_rg_m1, prm.out_fmt, prm.replica
+        };
+        5'd19: data = {prm.out_stride, prm.out_scale};
+        5'd20: data[AXI_ADDR_W-1:0] = prm.work_base;
+        5'd21: data[AXI_ADDR_W-1:0] = prm.out_base;
+        5'd22: data[AXI_ADDR_W-1:0] = prm.rtable_base;
+        5'd23: data[AXI_ADDR_W-1:0] = prm.atable_base;
+        5'd24: data[AXI_ADDR_W-1:0] = prm.dce_base;
+        5'd25: data[AXI_ADDR_W-1:0] = prm.aux_base;
+        default: data = '0;
+      endcase
+    end
+    return data;
+  endfunction
+
+  function automatic job_prm_t prm_row_write(job_prm_t prm, prm_row_idx_t row, prm_row_t data);
+    job_prm_t result;
+    logic [3:0] geo_pair;
+    result = prm;
+    geo_pair = 4'(row - GEO_ROW);
+    if (row >= GEO_ROW && row < GEO_ROW + prm_row_idx_t'(GEO_WORDS / 2)) begin
+      for (int pair = 0; pair < GEO_WORDS / 2; pair++) begin
+        if (geo_pair == 4'(pair)) begin
+          result.geo[2*pair+1] = data[63:32];
+          result.geo[2*pair] = data[31:0];
+        end
+      end
+    end else begin
+      case (row)
+        5'd0: begin
+          result.tag = data[15:0];
+          result.channel = data[16];
+          result.mode = job_mode_t'(data[17]);
+          result.hold_raw = data[18];
+          result.p0 = data[50:19];
+          result.log2_np = data[54:51];
+          result.log2_nr = data[58:55];
+        end
+        5'd1: result.az_start = data[LOG2_N_MAX-1:0];
+        5'd18: begin
+          result.replica = data[0];
+          result.out_fmt = out_fmt_t'(data[2:1]);
+          result.looks_rg_m1 = data[5:3];
+          result.looks_az_m1 = data[8:6];
+          result.aperture = data[23:9];
+          result.chirp_len = data[38:24];
+        end
+        5'd19: {result.out_stride, result.out_scale} = data;
+        5'd20: result.work_base = data[AXI_ADDR_W-1:0];
+        5'd21: result.out_base = data[AXI_ADDR_W-1:0];
+        5'd22: result.rtable_base = data[AXI_ADDR_W-1:0];
+        5'd23: result.atable_base = data[AXI_ADDR_W-1:0];
+        5'd24: result.dce_base = data[AXI_ADDR_W-1:0];
+        5'd25: result.aux_base = data[AXI_ADDR_W-1:0];
+        default: ;
+      endcase
+    end
+    return result;
+  endfunction
 
   // Pass control broadcast by the sequencer
   typedef struct packed {

@@ -59,7 +59,7 @@
 #define LIP_STATUS_SLOT_SHIFT         12
 #define LIP_STATUS_SLOT_MASK          0x00007000u
 #define LIP_STATUS_DONE_COUNT_SHIFT   16
-#define LIP_STATUS_DONE_COUNT_MASK    0x000F0000u
+#define LIP_STATUS_DONE_COUNT_MASK    0x001F0000u
 
 /* STATUS.PASS values */
 #define LIP_PASS_NONE             0u
@@ -107,6 +107,7 @@
 #define LIP_RSN_BAD_TRIM          10u
 #define LIP_RSN_BAD_FORMAT        11u
 #define LIP_RSN_NO_JOB            12u
+#define LIP_RSN_RECORD_FULL       13u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define LIP_IRQ_JOB_DONE_SHIFT    0

@@ -1,7 +1,8 @@
-// Register file on the APB4 port. Every access completes in its first access
-// cycle, reads come from a mux of the current register images, and writes
-// merge the strobed bytes into the same image. Commands reach lip_seq as
-// registered pulses, and the interrupt is the OR of the enabled status bits.
+// Register file on the APB4 port. Reads come from a mux of the current
+// register images, and writes merge the strobed bytes into the same image.
+// Commands reach lip_seq as registered pulses. An access completes in its
+// first access cycle, except the one after a SUBMIT or UPDATE, which waits
+// while lip_seq copies the staging bank into a queue slot row by row.
 module lip_csr
   import lip_pkg::*;
 #(
@@ -169,9 +170,11 @@ module lip_csr
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
   ingest_stat_t stat;
+  logic copy_request;
+  logic hold;
 
   assign addr = apb.paddr;
-  assign access = apb.psel && apb.penable && rst_n;
+  assign access = apb.psel && apb.penable && apb.pready;
   assign in_global = addr[15:6] == 10'h000;
   assign in_channel = addr[15:6] == 10'h001;
   assign in_record = addr[15:5] == 11'h004;
@@ -196,7 +199,7 @@ module lip_csr
         G_CMD: image = '0;
         G_STATUS:
         image = {
-          12'd0,
+          11'd0,
           job.rec_count,
           1'b0,
           job.active_slot,
@@ -327,8 +330,11 @@ module lip_csr
     if (!mapped) image = '0;
   end
 
-  // APB response
-  assign apb.pready = rst_n;
+  // APB response. The request pulse covers the cycle before lip_seq shows
+  // its copy as busy, so a SUBMIT or UPDATE holds the next access until the
+  // copy has written its last row.
+  assign hold = copy_request || job.copy_busy;
+  assign apb.pready = rst_n && !hold;
   assign apb.pslverr = access && !mapped;
   assign apb.prdata = (access && !apb.pwrite) ? image : '0;
 
@@ -463,7 +469,9 @@ module lip_csr
       job.release_wr <= '0;
       job.release_val <= '0;
       job.rec_pop <= 1'b0;
+      copy_request <= 1'b0;
     end else begin
+      copy_request <= write && in_global && addr[5:0] == G_CMD && (cmd[0] || cmd[1]);
       job.submit <= write && in_global && addr[5:0] == G_CMD && cmd[0];
       job.update <= write && in_global && addr[5:0] == G_CMD && cmd[1];
       job.resume <= write && in_global && addr[5:0] == G_CMD && cmd[2];
@@ -476,7 +484,10 @@ module lip_csr
     end
   end
 
-  assign job.stage = stage;
+  assign job.stage = stage_view(stage);
+
+  // Staging rows for the slot copy
+  always_ff @(posedge clk) job.copy_data <= prm_row(stage, job.copy_row);
   assign job.update_slot = update_slot;
   assign job.step = ctrl_step;
 

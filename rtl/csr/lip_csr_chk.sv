@@ -38,8 +38,30 @@ module lip_csr_chk (
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pready);
 
-  no_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
+  // Wait states only on the access after a CMD write with SUBMIT or UPDATE,
+  // and for at most the stated bound of the slot copy
+  localparam int COPY_WAIT_MAX = 73;
+  logic copy_armed;
+  logic [7:0] wait_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_armed <= 1'b0;
+      wait_count <= '0;
+    end else begin
+      if (psel && penable && pready) begin
+        copy_armed <= pwrite && paddr == 16'h010 &&
+            ((pstrb[0] && pwdata[0]) || (pstrb[0] && pwdata[1]));
+      end
+      wait_count <= (psel && penable && !pready) ? wait_count + 8'd1 : '0;
+    end
+  end
+
+  wait_only_after_copy_request :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |-> copy_armed);
+
+  copy_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_count <= 8'(COPY_WAIT_MAX));
 
   access_ends :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable);

@@ -1,2 +1,3 @@
 rtl/seq/lip_seq_rec.sv
+rtl/seq/lip_seq_slots.sv
 rtl/seq/lip_seq.sv

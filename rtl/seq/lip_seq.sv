@@ -1,14 +1,20 @@
 // Job sequencer. Accepted jobs wait in an eight-slot queue and run one at a
-// time in submission order, each as the build's fixed program of passes. A
-// pass begins with a registered start pulse on pass.ctl and ends once every
-// unit has dropped busy, and the raw pass also waits until ingest has finished
-// the job's segment. We also keep the release point of each ring here, stop
-// jobs on abort or error, and feed the completion record FIFO.
+// time in submission order, each as the build's fixed program of passes. Every
+// pass start first loads the job's parameter rows from the slot RAM into the
+// active bank (pass.ctl.prm), then sends a registered start pulse, and the
+// pass ends once every unit has dropped busy. We also keep the release point
+// of each ring, stop jobs on abort or error, and feed the completion records.
 module lip_seq
   import lip_pkg::*;
 #(
     parameter int BUILD  = BUILD_RD,
-    parameter int LOG2_N = LOG2_N_MAX
+    parameter int LOG2_N = LOG2_N_MAX,
+
+    // Rows of the slot copies and loads. Only the formal harness shortens them.
+    parameter int SUBMIT_ROWS  = PRM_ROWS,
+    parameter int UPDATE_FIRST = PRM_UPDATE_FIRST,
+    parameter int UPDATE_ROWS  = PRM_UPDATE_ROWS,
+    parameter int LOAD_ROWS    = PRM_ROWS
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +36,7 @@ module lip_seq
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_WAIT,
+    ST_LOAD,
     ST_RUN,
     ST_HOLD,
     ST_STOP
@@ -93,12 +100,16 @@ module lip_seq
   logic [1:0] guard;
   pass_ctl_t ctl;
 
-  // Queue state
+  // Queue state, with the slot fields that every slot compares at once
   mask_t slot_valid;
   mask_t raw_done;
   matrix_t older;
   matrix_t p0_le;
-  job_prm_t slot_prm[Q];
+  logic [Q-1:0][15:0] slot_tag;
+  mask_t slot_channel;
+  mask_t slot_mode;
+  logic [Q-1:0][31:0] slot_p0;
+  log2n_t [Q-1:0] slot_log2_np;
   reason_t stage_check;
   reason_t stage_reason;
   logic [1:0][31:0] floor_pt;
@@ -131,6 +142,30 @@ module lip_seq
   logic [31:0] nonfinite_count;
   logic [31:0] nonfinite_count_d;
 
+  // Slot RAM engine
+  logic load_req;
+  slot_t load_slot;
+  logic load_cancel;
+  logic load_grant;
+  logic load_done;
+  logic bank_we;
+  prm_row_idx_t bank_row;
+  prm_row_t bank_data;
+  mask_t copy_pend;
+
+  // Engine state for the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic copy_grant;
+  logic copy_update;
+  logic copy_last;
+  slot_t copy_slot;
+  logic loading;
+  logic ram_we;
+  logic [7:0] ram_waddr;
+  logic ram_re;
+  logic [7:0] ram_raddr;
+  // verilator lint_on UNUSEDSIGNAL
+
   // FSM decisions
   logic activate;
   logic start_now;
@@ -154,6 +189,7 @@ module lip_seq
   matrix_t p0_le_d;
   slot_t alloc_slot;
   logic queue_full;
+  logic record_full;
   logic released;
   logic accept;
   reason_t submit_reason;
@@ -170,7 +206,7 @@ module lip_seq
 
   // Records
   logic [3:0] rec_write_count;
-  job_record_t [Q-1:0] rec_write;
+  job_record_t [Q:0] rec_write;
   job_record_t active_rec;
 
   assign pass.ctl = ctl;
@@ -225,9 +261,7 @@ module lip_seq
     row_bytes = (LOG2_N_MAX + 4)'(np - job.stage.aperture) << element_shift;
     stride_room = (37'(job.stage.looks_az_m1) + 37'd1) *
         (37'(job.stage.out_stride) + (37'd1 << element_shift));
-    low_bits = job.stage.work_base[5:0] | job.stage.out_base[5:0] | job.stage.rtable_base[5:0] |
-        job.stage.atable_base[5:0] | job.stage.dce_base[5:0] | job.stage.aux_base[5:0] |
-        job.stage.out_stride[5:0];
+    low_bits = job.stage.base_low | job.stage.out_stride[5:0];
 
     if (job.stage.mode != BUILD_MODE) stage_check = RSN_MODE_ABSENT;
     else if (job.stage.log2_nr < SIZE_MIN || job.stage.log2_nr > SIZE_MAX ||
@@ -274,8 +308,21 @@ module lip_seq
   // A job removed by ABORT in this cycle is never activated
   always_comb begin
     mask_t aborted;
-    for (int i = 0; i < Q; i++) aborted[i] = job.abort[slot_prm[i].channel];
+    for (int i = 0; i < Q; i++) aborted[i] = job.abort[slot_channel[i]];
     head = oldest(slot_valid & ~aborted, older);
+  end
+
+  // Load requests. A job becomes active with the grant of its first load,
+  // which waits for the job's SUBMIT copy.
+  always_comb begin
+    load_slot = (state == ST_IDLE) ? encode(head) : active_slot;
+    unique case (state)
+      ST_IDLE: load_req = |head && !(|(head & copy_pend));
+      ST_WAIT:
+      load_req = !axi_err_q && !abort_active && busy_q == '0 && (!is_raw_pass(cur_pass) || raw_ready);
+      default: load_req = 1'b0;
+    endcase
+    load_cancel = (state == ST_LOAD) && (axi_err_q || abort_active);
   end
 
   always_comb begin
@@ -290,10 +337,10 @@ module lip_seq
 
     unique case (state)
       ST_IDLE: begin
-        if (|head) begin
+        if (load_grant) begin
           activate = 1'b1;
-          cur_pass_d = first_pass(slot_prm[encode(head)].mode);
-          state_d = ST_WAIT;
+          cur_pass_d = first_pass(slot_mode[load_slot] ? MODE_CS : MODE_RD);
+          state_d = ST_LOAD;
         end
       end
 
@@ -301,7 +348,16 @@ module lip_seq
         if (axi_err_q || abort_active) begin
           stop_now = 1'b1;
           state_d  = ST_STOP;
-        end else if (busy_q == '0 && (!is_raw_pass(cur_pass) || raw_ready)) begin
+        end else if (load_grant) begin
+          state_d = ST_LOAD;
+        end
+      end
+
+      ST_LOAD: begin
+        if (load_cancel) begin
+          stop_now = 1'b1;
+          state_d = ST_STOP;
+        end else if (load_done) begin
           start_now = 1'b1;
           state_d   = ST_RUN;
         end
@@ -365,31 +421,66 @@ module lip_seq
       state <= state_d;
       cur_pass <= cur_pass_d;
       if (activate) begin
-        active_slot <= encode(head);
-        active_channel <= slot_prm[encode(head)].channel;
-        active_tag <= slot_prm[encode(head)].tag;
+        active_slot <= load_slot;
+        active_channel <= slot_channel[load_slot];
+        active_tag <= slot_tag[load_slot];
       end
       if (start_now || stop_now) guard <= 2'd2;
       else if (guard != 2'd0) guard <= guard - 2'd1;
     end
   end
 
-  // Pass control, loaded from the slot at every start so that an UPDATE
-  // lands between passes
+  // Pass control. The active bank takes the slot's rows during the load, in
+  // the gap between passes, and the start pulse follows its last row.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl <= '0;
     end else begin
       ctl.start <= start_now;
       ctl.stop  <= stop_now;
+      if (bank_we) ctl.prm <= prm_row_write(ctl.prm, bank_row, bank_data);
       if (start_now) begin
         ctl.pass <= cur_pass;
         ctl.slot <= active_slot;
-        ctl.prm  <= slot_prm[active_slot];
         ctl.ring <= ingest.cfg[active_channel];
       end
     end
   end
+
+  lip_seq_slots #(
+      .SUBMIT_ROWS (SUBMIT_ROWS),
+      .UPDATE_FIRST(UPDATE_FIRST),
+      .UPDATE_ROWS (UPDATE_ROWS),
+      .LOAD_ROWS   (LOAD_ROWS)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .submit_copy(accept),
+      .submit_slot(alloc_slot),
+      .update_copy(update_write),
+      .update_slot(job.update_slot),
+      .load_req(load_req),
+      .load_slot(load_slot),
+      .load_cancel(load_cancel),
+      .load_grant(load_grant),
+      .load_done(load_done),
+      .bank_we(bank_we),
+      .bank_row(bank_row),
+      .bank_data(bank_data),
+      .copy_row(job.copy_row),
+      .copy_data(job.copy_data),
+      .copy_busy(job.copy_busy),
+      .copy_grant(copy_grant),
+      .copy_update(copy_update),
+      .copy_last(copy_last),
+      .copy_slot(copy_slot),
+      .copy_pend(copy_pend),
+      .loading(loading),
+      .ram_we(ram_we),
+      .ram_waddr(ram_waddr),
+      .ram_re(ram_re),
+      .ram_raddr(ram_raddr)
+  );
 
   // Active job status
   always_comb begin
@@ -440,7 +531,7 @@ module lip_seq
   end
 
   always_comb begin
-    for (int j = 0; j < Q; j++) p0_distance[j] = job.stage.p0 - slot_prm[j].p0;
+    for (int j = 0; j < Q; j++) p0_distance[j] = job.stage.p0 - slot_p0[j];
   end
 
   // Queue next state. CMD requests of one cycle act in the order SUBMIT,
@@ -454,10 +545,15 @@ module lip_seq
     for (int i = Q - 1; i >= 0; i--) if (!valid_free[i]) alloc_mask = mask_t'(1) << i;
     alloc_slot = encode(alloc_mask);
 
+    // Jobs and waiting records sum to the same count across a job end, and
+    // only SUBMIT and DONE_POP change it
+    record_full = 5'($countones(slot_valid)) + job.rec_count >= 5'(DONE_DEPTH);
+
     released   = (job.stage.p0 - release_pt[job.stage.channel]) >= 32'h8000_0000;
     if (stage_reason != RSN_OK) submit_reason = stage_reason;
     else if (released) submit_reason = RSN_RELEASED;
     else if (queue_full) submit_reason = RSN_QUEUE_FULL;
+    else if (record_full) submit_reason = RSN_RECORD_FULL;
     else submit_reason = RSN_OK;
     accept = job.submit && (submit_reason == RSN_OK);
     valid_sub = valid_free | (accept ? alloc_mask : '0);
@@ -469,10 +565,10 @@ module lip_seq
         p0_f[i] = job.stage.p0;
         log2_np_f[i] = job.stage.log2_np;
       end else begin
-        tag_f[i] = slot_prm[i].tag;
-        chan_f[i] = slot_prm[i].channel;
-        p0_f[i] = slot_prm[i].p0;
-        log2_np_f[i] = slot_prm[i].log2_np;
+        tag_f[i] = slot_tag[i];
+        chan_f[i] = slot_channel[i];
+        p0_f[i] = slot_p0[i];
+        log2_np_f[i] = slot_log2_np[i];
       end
     end
 
@@ -552,15 +648,15 @@ module lip_seq
     end
   end
 
-  // Slot parameters are data and stay unreset. UPDATE replaces the geometry
-  // words and AZ_START in one edge.
+  // Slot fields are data and stay unreset
   always_ff @(posedge clk) begin
     for (int i = 0; i < Q; i++) begin
       if (accept && alloc_mask[i]) begin
-        slot_prm[i] <= job.stage;
-      end else if (update_write && job.update_slot == slot_t'(i)) begin
-        slot_prm[i].geo <= job.stage.geo;
-        slot_prm[i].az_start <= job.stage.az_start;
+        slot_tag[i] <= job.stage.tag;
+        slot_channel[i] <= job.stage.channel;
+        slot_mode[i] <= job.stage.mode == MODE_CS;
+        slot_p0[i] <= job.stage.p0;
+        slot_log2_np[i] <= job.stage.log2_np;
       end
     end
   end
@@ -591,17 +687,17 @@ module lip_seq
   end
 
   // Completion records, the ending active job first, then removed jobs in
-  // submission order
+  // submission order, a job submitted in this cycle last
   always_comb begin
     rec_write = '0;
     rec_write_count = 4'($countones(remove)) + 4'(end_now);
     if (end_now) rec_write[0] = active_rec;
     for (int i = 0; i < Q; i++) begin
       mask_t ahead;
-      slot_t rank;
+      logic [3:0] rank;
       job_record_t removed;
       for (int j = 0; j < Q; j++) ahead[j] = remove[j] & older_d[j][i];
-      rank = slot_t'($countones(ahead)) + slot_t'(end_now);
+      rank = 4'($countones(ahead)) + 4'(end_now);
       removed = '0;
       removed.tag = tag_f[i];
       removed.slot = slot_t'(i);
@@ -646,8 +742,8 @@ module lip_seq
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Q; i++) begin
-      ingest.pend_channel[i] <= slot_prm[i].channel;
-      ingest.pend_last[i] <= slot_prm[i].p0 + (32'd1 << slot_prm[i].log2_np) - 32'd1;
+      ingest.pend_channel[i] <= slot_channel[i];
+      ingest.pend_last[i] <= slot_p0[i] + (32'd1 << slot_log2_np[i]) - 32'd1;
     end
   end
 
@@ -656,7 +752,7 @@ module lip_seq
     job.queue_count = 4'($countones(slot_valid));
     for (int ch = 0; ch < 2; ch++) begin
       mask_t mine;
-      for (int i = 0; i < Q; i++) mine[i] = slot_valid[i] && (slot_prm[i].channel == ch[0]);
+      for (int i = 0; i < Q; i++) mine[i] = slot_valid[i] && (slot_channel[i] == ch[0]);
       job.chan_jobs[ch] = |mine;
     end
   end

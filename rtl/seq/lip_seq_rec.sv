@@ -1,5 +1,6 @@
-// Completion record FIFO. Up to eight records are written in one cycle, and
-// when the FIFO would overflow the oldest records are overwritten.
+// Completion record store of DONE_DEPTH entries. Up to nine records are
+// written in one cycle, and none is ever overwritten, because SUBMIT keeps a
+// free entry for every job that is queued or active.
 module lip_seq_rec
   import lip_pkg::*;
 (
@@ -7,41 +8,25 @@ module lip_seq_rec
     input logic rst_n,
 
     input logic [3:0] write_count,
-    input job_record_t [QUEUE_DEPTH-1:0] write_rec,
+    input job_record_t [QUEUE_DEPTH:0] write_rec,
     input logic pop,
 
     output logic rec_valid,
     output job_record_t rec,
-    output logic [3:0] rec_count
+    output rec_count_t rec_count
 );
 
-  localparam logic [4:0] DEPTH = 5'(QUEUE_DEPTH);
+  localparam int PTR_W = $clog2(DONE_DEPTH);
+  typedef logic [PTR_W-1:0] ptr_t;
 
-  job_record_t entries[QUEUE_DEPTH];
-  slot_t read_ptr;
-  slot_t write_ptr;
-  logic [3:0] count;
-  slot_t [QUEUE_DEPTH-1:0] offset;
-
+  job_record_t entries[DONE_DEPTH];
+  ptr_t read_ptr;
+  ptr_t write_ptr;
+  rec_count_t count;
+  ptr_t [DONE_DEPTH-1:0] offset;
   logic popped;
-  slot_t read_after_pop;
-  logic [4:0] total;
-  slot_t read_ptr_d;
-  logic [3:0] count_d;
 
-  // Pointer update, pop before write
-  always_comb begin
-    popped = pop && (count != 4'd0);
-    read_after_pop = read_ptr + slot_t'(popped);
-    total = 5'(count) - 5'(popped) + 5'(write_count);
-    if (total > DEPTH) begin
-      read_ptr_d = read_after_pop + slot_t'(total - DEPTH);
-      count_d = 4'(QUEUE_DEPTH);
-    end else begin
-      read_ptr_d = read_after_pop;
-      count_d = total[3:0];
-    end
-  end
+  assign popped = pop && (count != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -49,24 +34,24 @@ module lip_seq_rec
       write_ptr <= '0;
       count <= '0;
     end else begin
-      read_ptr <= read_ptr_d;
-      write_ptr <= write_ptr + slot_t'(write_count);
-      count <= count_d;
+      read_ptr <= read_ptr + ptr_t'(popped);
+      write_ptr <= write_ptr + ptr_t'(write_count);
+      count <= count - rec_count_t'(popped) + rec_count_t'(write_count);
     end
   end
 
   // Entries are data and stay unreset
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) offset[i] = slot_t'(i) - write_ptr;
+    for (int i = 0; i < DONE_DEPTH; i++) offset[i] = ptr_t'(i) - write_ptr;
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ({1'b0, offset[i]} < write_count) entries[i] <= write_rec[offset[i]];
+    for (int i = 0; i < DONE_DEPTH; i++) begin
+      if ({1'b0, offset[i]} < rec_count_t'(write_count)) entries[i] <= write_rec[offset[i]];
     end
   end
 
-  assign rec_valid = count != 4'd0;
+  assign rec_valid = count != '0;
   assign rec = entries[read_ptr];
   assign rec_count = count;
 
