@@ -46,7 +46,8 @@ enum lip_reason {
     LIP_RSN_NR_MISMATCH = 9,
     LIP_RSN_BAD_TRIM = 10,
     LIP_RSN_BAD_FORMAT = 11,
-    LIP_RSN_NO_JOB = 12
+    LIP_RSN_NO_JOB = 12,
+    LIP_RSN_RECORD_FULL = 13
 };
 
 /* Slot status flags, second word of a slot's status */

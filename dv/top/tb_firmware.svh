@@ -69,15 +69,25 @@ function string channel_reg(int channel, string name);
   return $sformatf("CH%0d_%s", channel, name);
 endfunction
 
+// Wait states of the latest access, which the access after a SUBMIT or
+// UPDATE gets while the copy into the queue slot runs
+longint last_waits;
+
 task reg_write(string name, logic [31:0] value, logic [3:0] strobe = 4'hF);
   logic [31:0] unused;
+  longint waits;
   bit error;
+  waits = apb.wait_states;
   apb.transfer(1, 16'(reg_addr(name)), value, strobe, unused, error);
+  last_waits = apb.wait_states - waits;
 endtask
 
 task reg_read(string name, output logic [31:0] value);
+  longint waits;
   bit error;
+  waits = apb.wait_states;
   apb.transfer(0, 16'(reg_addr(name)), 32'h0, 4'h0, value, error);
+  last_waits = apb.wait_states - waits;
 endtask
 
 task command(string name);

@@ -4,17 +4,22 @@
 
 #include "lip_regs.h"
 
+/* A shift of -1 marks a field that the header gives as a mask only */
 struct entry {
     const char *name;
     unsigned address;
     unsigned mask;
+    int shift;
 };
 
-#define REG(name) {#name, LIP_REG_##name, 0xFFFFFFFFu}
+#define REG(name) {#name, LIP_REG_##name, 0xFFFFFFFFu, -1}
 #define FIELD(reg, field, prefix)                                             \
-    {#reg "." #field, LIP_REG_##reg, prefix##_##field##_MASK}
-#define CH_REG(n, name) {"CH" #n "_" #name, LIP_REG_CH_##name(n), 0xFFFFFFFFu}
-#define STAT(n, name) {"CH" #n "_" #name, LIP_REG_STAT_##name(n), 0xFFFFFFFFu}
+    {#reg "." #field, LIP_REG_##reg, prefix##_##field##_MASK,                 \
+     prefix##_##field##_SHIFT}
+#define CH_REG(n, name)                                                       \
+    {"CH" #n "_" #name, LIP_REG_CH_##name(n), 0xFFFFFFFFu, -1}
+#define STAT(n, name)                                                         \
+    {"CH" #n "_" #name, LIP_REG_STAT_##name(n), 0xFFFFFFFFu, -1}
 #define STATS(n)                                                              \
     STAT(n, PULSES_LO), STAT(n, PULSES_HI), STAT(n, SAMPLES_LO),              \
         STAT(n, SAMPLES_HI), STAT(n, GAP_EVENTS), STAT(n, GAP_PULSES),        \
@@ -28,7 +33,7 @@ struct entry {
         CH_REG(n, RING_BASE_HI), CH_REG(n, STATUS_BASE_LO),                   \
         CH_REG(n, STATUS_BASE_HI), CH_REG(n, GAP_LIMIT),                      \
         CH_REG(n, DUP_WINDOW), CH_REG(n, RELEASE), STATS(n)
-#define GEO(i) {"JOB_GEO" #i, LIP_REG_JOB_GEO(i), 0xFFFFFFFFu}
+#define GEO(i) {"JOB_GEO" #i, LIP_REG_JOB_GEO(i), 0xFFFFFFFFu, -1}
 
 static const struct entry map[] = {
     /* Global registers and fields */
@@ -62,13 +67,18 @@ static const struct entry map[] = {
 
     /* Channels, fields shared by both */
     CHANNEL(0), CHANNEL(1),
-    {"CHn_CTRL.ENABLE", LIP_REG_CH_CTRL(0), LIP_CH_CTRL_ENABLE_MASK},
-    {"CHn_CFG.LOG2_NR", LIP_REG_CH_CFG(0), LIP_CH_CFG_LOG2_NR_MASK},
-    {"CHn_CFG.LOG2_SLOTS", LIP_REG_CH_CFG(0), LIP_CH_CFG_LOG2_SLOTS_MASK},
-    {"CHn_BASE_LO.ADDRESS", LIP_REG_CH_RING_BASE_LO(0), LIP_CH_BASE_LO_MASK},
-    {"CHn_BASE_HI.ADDRESS", LIP_REG_CH_RING_BASE_HI(0), LIP_CH_BASE_HI_MASK},
+    {"CHn_CTRL.ENABLE", LIP_REG_CH_CTRL(0), LIP_CH_CTRL_ENABLE_MASK,
+     LIP_CH_CTRL_ENABLE_SHIFT},
+    {"CHn_CFG.LOG2_NR", LIP_REG_CH_CFG(0), LIP_CH_CFG_LOG2_NR_MASK,
+     LIP_CH_CFG_LOG2_NR_SHIFT},
+    {"CHn_CFG.LOG2_SLOTS", LIP_REG_CH_CFG(0), LIP_CH_CFG_LOG2_SLOTS_MASK,
+     LIP_CH_CFG_LOG2_SLOTS_SHIFT},
+    {"CHn_BASE_LO.ADDRESS", LIP_REG_CH_RING_BASE_LO(0), LIP_CH_BASE_LO_MASK,
+     -1},
+    {"CHn_BASE_HI.ADDRESS", LIP_REG_CH_RING_BASE_HI(0), LIP_CH_BASE_HI_MASK,
+     -1},
     {"CHn_LAST_VALID.VALID", LIP_REG_STAT_LAST_VALID(0),
-     LIP_STAT_LAST_VALID_MASK},
+     LIP_STAT_LAST_VALID_MASK, LIP_STAT_LAST_VALID_SHIFT},
 
     /* Completion records */
     REG(DONE_TAG), REG(DONE_STATUS), REG(DONE_ERR_ADDR_LO),
@@ -104,10 +114,12 @@ static const struct entry map[] = {
     FIELD(JOB_CTRL, LOOKS_AZ, LIP_JOB_CTRL),
     FIELD(JOB_SIZE, LOG2_NR, LIP_JOB_SIZE),
     FIELD(JOB_SIZE, LOG2_NP, LIP_JOB_SIZE),
-    {"JOB_CHIRP_LEN.N_C", LIP_REG_JOB_CHIRP_LEN, LIP_JOB_CHIRP_LEN_MASK},
-    {"JOB_APERTURE.L_SA", LIP_REG_JOB_APERTURE, LIP_JOB_APERTURE_MASK},
-    {"JOB_AZ_START.AZ_START", LIP_REG_JOB_AZ_START, LIP_JOB_AZ_START_MASK},
-    {"JOB_BASE_HI.ADDRESS", LIP_REG_JOB_WORK_BASE_HI, LIP_JOB_BASE_HI_MASK},
+    {"JOB_CHIRP_LEN.N_C", LIP_REG_JOB_CHIRP_LEN, LIP_JOB_CHIRP_LEN_MASK, -1},
+    {"JOB_APERTURE.L_SA", LIP_REG_JOB_APERTURE, LIP_JOB_APERTURE_MASK, -1},
+    {"JOB_AZ_START.AZ_START", LIP_REG_JOB_AZ_START, LIP_JOB_AZ_START_MASK,
+     -1},
+    {"JOB_BASE_HI.ADDRESS", LIP_REG_JOB_WORK_BASE_HI, LIP_JOB_BASE_HI_MASK,
+     -1},
 };
 
 /* Constants of the header, for the register map test */
@@ -128,11 +140,14 @@ static const struct constant {
     CONSTANT(RSN_BAD_CHIRP), CONSTANT(RSN_BAD_APERTURE), CONSTANT(RSN_BAD_ALIGN),
     CONSTANT(RSN_BAD_LOOKS), CONSTANT(RSN_MODE_ABSENT), CONSTANT(RSN_RELEASED),
     CONSTANT(RSN_NR_MISMATCH), CONSTANT(RSN_BAD_TRIM), CONSTANT(RSN_BAD_FORMAT),
-    CONSTANT(RSN_NO_JOB),
+    CONSTANT(RSN_NO_JOB), CONSTANT(RSN_RECORD_FULL),
     CONSTANT(MODE_RD), CONSTANT(MODE_CS), CONSTANT(FORMAT_SLC),
     CONSTANT(FORMAT_POWER_FP32), CONSTANT(FORMAT_POWER_U16),
     CONSTANT(SLOT_ZERO_FILLED_MASK), CONSTANT(SLOT_PADDED_MASK),
     CONSTANT(SLOT_TRUNCATED_MASK), CONSTANT(SLOT_WRITE_ERROR_MASK),
+    CONSTANT(SLOT_ZERO_FILLED_SHIFT), CONSTANT(SLOT_PADDED_SHIFT),
+    CONSTANT(SLOT_TRUNCATED_SHIFT), CONSTANT(SLOT_WRITE_ERROR_SHIFT),
+    CONSTANT(REG_CH_RELEASE(0)), CONSTANT(REG_CH_RELEASE(1)),
     CONSTANT(REG_CH0_CTRL), CONSTANT(REG_CH0_CFG), CONSTANT(REG_CH0_RING_BASE_LO),
     CONSTANT(REG_CH0_RING_BASE_HI), CONSTANT(REG_CH0_STATUS_BASE_LO),
     CONSTANT(REG_CH0_STATUS_BASE_HI), CONSTANT(REG_CH0_GAP_LIMIT),
@@ -183,5 +198,19 @@ int tb_reg_lookup(const char *name, int *address, int *lsb, int *width)
         return 0;
     }
     fprintf(stderr, "tb_reg_lookup: %s is not in the register header\n", name);
+    return -1;
+}
+
+/* The SHIFT macro of a field, which must be the lowest bit of its mask */
+int tb_reg_shift(const char *name, int *shift)
+{
+    size_t i;
+
+    for (i = 0; i < sizeof map / sizeof map[0]; i++) {
+        if (strcmp(map[i].name, name) || map[i].shift < 0)
+            continue;
+        *shift = map[i].shift;
+        return 0;
+    }
     return -1;
 }

@@ -58,6 +58,18 @@ void tb_scene_geometry(int variant, unsigned log2_size,
         geometry->range_first = 450e3;
         beam_for_aperture(geometry, log2_size);
         break;
+    case TB_SCENE_SHORT_PULSE:
+        /*
+         * The default strip with half the pulse, so that the chirp of 80
+         * samples fits the 128 that a 256-cell line allows.
+         */
+        geometry->pulse_length = 0.32e-6;
+        geometry->wavelength = 0.24;
+        geometry->prf = 1000.0;
+        geometry->sample_rate = 250e6;
+        geometry->range_first = 450e3;
+        beam_for_aperture(geometry, log2_size);
+        break;
     default:
         /*
          * L band at 450 km and 0.6 m cells, 1,000 Hz. The beam fills 41

@@ -12,7 +12,8 @@ enum tb_scene_variant {
     TB_SCENE_EDGE = 1,
     TB_SCENE_CENTROID_HIGH = 2,
     TB_SCENE_CENTROID_LOW = 3,
-    TB_SCENE_SATURATE = 4
+    TB_SCENE_SATURATE = 4,
+    TB_SCENE_SHORT_PULSE = 5
 };
 
 #define TB_SCENE_TARGETS_MAX 4

@@ -290,6 +290,7 @@ module tb_top #(
     `include "test_regmap.svh"
     `include "test_enable.svh"
     `include "test_meet.svh"
+    `include "test_jobq.svh"
   endclass
 
   tb_bench bench;
@@ -396,6 +397,13 @@ module tb_top #(
       "cs_update_start": bench.test_update_start();
       "cs_release_raw_end": bench.test_release_raw_end();
       "cs_job_end": bench.test_job_end();
+      "nine_records", "cs_nine_records": bench.test_nine_records();
+      "record_full", "cs_record_full": bench.test_record_full();
+      "submit_empty", "cs_submit_empty": bench.test_submit_empty();
+      "update_grant", "cs_update_grant": bench.test_update_grant();
+      "abort_load", "cs_abort_load": bench.test_abort_load();
+      "copy_wait", "cs_copy_wait": bench.test_copy_wait();
+      "reset_copy", "cs_reset_copy": bench.test_reset_copy();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -119,7 +119,7 @@ function void regmap_fields(ref tb_map_field_t fields[$]);
       '{"STATUS.QUEUE_COUNT", 4, 4},
       '{"STATUS.PASS", 8, 4},
       '{"STATUS.SLOT", 12, 3},
-      '{"STATUS.DONE_COUNT", 16, 4},
+      '{"STATUS.DONE_COUNT", 16, 5},
       '{"SUBMIT_RESULT.DONE", 0, 1},
       '{"SUBMIT_RESULT.OK", 1, 1},
       '{"SUBMIT_RESULT.REASON", 4, 4},
@@ -199,6 +199,7 @@ function void regmap_constants(ref tb_map_constant_t constants[$]);
       '{"RSN_BAD_TRIM", 10},
       '{"RSN_BAD_FORMAT", 11},
       '{"RSN_NO_JOB", 12},
+      '{"RSN_RECORD_FULL", 13},
       '{"MODE_RD", 0},
       '{"MODE_CS", 1},
       '{"FORMAT_SLC", 0},
@@ -208,6 +209,12 @@ function void regmap_constants(ref tb_map_constant_t constants[$]);
       '{"SLOT_PADDED_MASK", 2},
       '{"SLOT_TRUNCATED_MASK", 4},
       '{"SLOT_WRITE_ERROR_MASK", 8},
+      '{"SLOT_ZERO_FILLED_SHIFT", 0},
+      '{"SLOT_PADDED_SHIFT", 1},
+      '{"SLOT_TRUNCATED_SHIFT", 2},
+      '{"SLOT_WRITE_ERROR_SHIFT", 3},
+      '{"REG_CH_RELEASE(0)", 'h030},
+      '{"REG_CH_RELEASE(1)", 'h034},
       '{"REG_CH0_CTRL", 'h040},
       '{"REG_CH0_CFG", 'h044},
       '{"REG_CH0_RING_BASE_LO", 'h048},
@@ -262,6 +269,11 @@ task test_regmap();
     check(lsb == fields[i].lsb && width == fields[i].width, $sformatf(
           "header field %s at bit %0d, %0d wide, specified at bit %0d, %0d wide", fields[i].name,
           lsb, width, fields[i].lsb, fields[i].width));
+
+    // The header's SHIFT, where it has one, against the specified bit
+    if (tb_reg_shift(fields[i].name, lsb) == 0)
+      check(lsb == fields[i].lsb, $sformatf("header SHIFT of %s is %0d, specified bit %0d",
+                                            fields[i].name, lsb, fields[i].lsb));
   end
   foreach (constants[i]) begin
     int seen;

@@ -154,6 +154,22 @@ $(eval $(call TB_CS_TEST,cs_update_start,52))
 $(eval $(call TB_CS_TEST,cs_release_raw_end,53))
 $(eval $(call TB_CS_TEST,cs_job_end,54))
 
+# Job queue: records, copies into the queue slots and pass-start loads
+$(eval $(call TB_TEST,nine_records,47))
+$(eval $(call TB_TEST,record_full,48))
+$(eval $(call TB_TEST,submit_empty,49))
+$(eval $(call TB_TEST,update_grant,56))
+$(eval $(call TB_TEST,abort_load,57))
+$(eval $(call TB_TEST,copy_wait,58))
+$(eval $(call TB_TEST,reset_copy,59))
+$(eval $(call TB_CS_TEST,cs_nine_records,67))
+$(eval $(call TB_CS_TEST,cs_record_full,68))
+$(eval $(call TB_CS_TEST,cs_submit_empty,69))
+$(eval $(call TB_CS_TEST,cs_update_grant,76))
+$(eval $(call TB_CS_TEST,cs_abort_load,77))
+$(eval $(call TB_CS_TEST,cs_copy_wait,78))
+$(eval $(call TB_CS_TEST,cs_reset_copy,79))
+
 .PHONY: tb tb-cs
 tb: $(TB_BIN)
 tb-cs: $(TB_CS_BIN)
