@@ -42,10 +42,20 @@ COV_TOP_TESTS ?= abort_reads:24
 COV_TB_BUILD := $(BUILD_DIR)/tb-cov
 COV_TB_BIN := $(COV_TB_BUILD)/Vtb_top
 
+# Its one test is short, so its per-cycle code is compiled at COV_TB_OPT,
+# which takes a fraction of the -O2 compile time of this large build
+COV_TB_OPT ?= -O1
+COV_TB_VFLAGS = $(subst -CFLAGS -O2,,$(VFLAGS_SIM)) \
+	-MAKEFLAGS OPT_FAST=$(COV_TB_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=$(COV_OPT_SLOW)
+
 ifeq ($(COVERAGE)$(COV_TOP_ALL),10)
-$(COV_TB_BIN): $(TB_DEPS) $(COV_STAMP)
+COV_TB_STAMP := $(BUILD_DIR)/tb-cov-flags
+COV_TB_KEY := $(subst -j $(JOBS),,$(COV_TB_VFLAGS))
+$(shell mkdir -p $(BUILD_DIR) && { echo '$(COV_TB_KEY)' | cmp -s - $(COV_TB_STAMP) || echo '$(COV_TB_KEY)' > $(COV_TB_STAMP); })
+
+$(COV_TB_BIN): $(TB_DEPS) $(COV_STAMP) $(COV_TB_STAMP)
 	@mkdir -p $(COV_TB_BUILD)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(COV_TB_BUILD)/obj -o $(COV_TB_BIN) \
+	$(VERILATOR) $(COV_TB_VFLAGS) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(COV_TB_BUILD)/obj -o $(COV_TB_BIN) \
 		-Idv/top -f rtl/rd.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
 tb: $(COV_TB_BIN)

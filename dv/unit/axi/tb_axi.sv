@@ -1,6 +1,8 @@
 // lip_axi with five write sources, the read source and an AXI slave model
 // with random latency, backpressure and error responses. Every expected
 // value comes from the burst plans and from the responses the slave chose.
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_axi;
   import lip_pkg::*;
 
@@ -962,29 +964,15 @@ module tb_axi;
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd400_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (errors != 0)) begin
-      $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
-      $fatal(1, "axi: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors + 1);
-      $fatal(1, "axi: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("axi: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME ("axi"),
+      .LABEL(""),
+      .LIMIT(64'd400_000)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     ((checks > errors) ? checks - errors : 0),
+      .failed     (errors),
+      .case_failed(1'b0)
+  );
 
 endmodule

@@ -1,4 +1,6 @@
 // Binary32 operators against the C model, bit for bit
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_fp;
   import lip_pkg::*;
 
@@ -446,29 +448,15 @@ module tb_fp;
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd1_400_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (errors != 0)) begin
-      $display("%0d passed, %0d failed", add_done + mul_done + cmul_done + real_done + i2f_done - errors, errors);
-      $fatal(1, "fp: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("%0d passed, %0d failed", add_done + mul_done + cmul_done + real_done + i2f_done - errors, errors + 1);
-      $fatal(1, "fp: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("fp: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME ("fp"),
+      .LABEL(""),
+      .LIMIT(64'd1_400_000)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (add_done + mul_done + cmul_done + real_done + i2f_done - errors),
+      .failed     (errors),
+      .case_failed(1'b0)
+  );
 
 endmodule

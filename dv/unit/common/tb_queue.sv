@@ -1,5 +1,7 @@
 // lip_fifo and lip_skid with random valid and ready, a reset in mid-traffic
 // and a full-rate stretch. The bound checkers run throughout.
+`include "dv/unit/common/tb_watchdog.svh"
+
 module queue_bench #(
     parameter bit SKID  = 1'b0,
     parameter int WIDTH = 8,
@@ -272,36 +274,23 @@ module tb_queue;
     $finish;
   end
 
-  // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd170_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
   function automatic int dirty_count();
     int count = 0;
     for (int i = 0; i < BENCHES; i++) count += int'(errors[i] != 0);
     return count;
   endfunction
 
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (errors.sum() != 0)) begin
-      $display("%0d passed, %0d failed", BENCHES - dirty_count(), dirty_count());
-      $fatal(1, "queue: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("%0d passed, %0d failed", BENCHES - dirty_count() - 1, dirty_count() + 1);
-      $fatal(1, "queue: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("queue: %0d cycles", watchdog_count);
+  // First-failure stop and cycle watchdog
+  tb_watchdog #(
+      .NAME           ("queue"),
+      .LABEL          (""),
+      .LIMIT          (64'd170_000),
+      .HANG_TAKES_PASS(1'b1)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (BENCHES - dirty_count()),
+      .failed     (dirty_count()),
+      .case_failed(1'b0)
+  );
 
 endmodule

@@ -1,5 +1,7 @@
 // RAM wrappers against a plain array, built once with the behavioural arrays
 // and once with LIP_ASAP7 and the macro models
+`include "dv/unit/common/tb_watchdog.svh"
+
 module ram_bench #(
     parameter bit ONE_PORT = 1'b1,
     parameter int WIDTH = 32,
@@ -299,36 +301,23 @@ module tb_ram;
     $finish;
   end
 
-  // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd140_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
   function automatic int dirty_count();
     int count = 0;
     for (int i = 0; i < BENCHES; i++) count += int'(errors[i] != 0);
     return count;
   endfunction
 
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (errors.sum() != 0)) begin
-      $display("%0d passed, %0d failed", BENCHES - dirty_count(), dirty_count());
-      $fatal(1, "ram: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("%0d passed, %0d failed", BENCHES - dirty_count() - 1, dirty_count() + 1);
-      $fatal(1, "ram: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("ram: %0d cycles", watchdog_count);
+  // First-failure stop and cycle watchdog
+  tb_watchdog #(
+      .NAME           ("ram"),
+      .LABEL          (""),
+      .LIMIT          (64'd140_000),
+      .HANG_TAKES_PASS(1'b1)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (BENCHES - dirty_count()),
+      .failed     (dirty_count()),
+      .case_failed(1'b0)
+  );
 
 endmodule

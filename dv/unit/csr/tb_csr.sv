@@ -54,6 +54,8 @@ module tb_csr;
   int passed = 0;
   int failed = 0;
   reg_t regs[$];
+  int last_wait = 0;
+  bit waits_allowed = 0;
 
   task automatic check(string what, logic [31:0] got, logic [31:0] want);
     if (got === want) begin
@@ -78,7 +80,13 @@ module tb_csr;
     @(negedge clk);
     apb.penable = 1'b1;
     #4;
-    if (apb.pready !== 1'b1) begin
+    last_wait = 0;
+    while (apb.pready !== 1'b1 && last_wait < 1000) begin
+      @(negedge clk);
+      #4;
+      last_wait++;
+    end
+    if (last_wait != 0 && !waits_allowed) begin
       failed++;
       $display("FAIL pready low in access at %04h", addr);
     end
@@ -289,6 +297,8 @@ module tb_csr;
     job.rec_valid = 1'b0;
     job.rec = '0;
     job.rec_count = '0;
+    job.copy_row = '0;
+    job.copy_busy = 1'b0;
     job.job_done = 1'b0;
     job.job_error = 1'b0;
     job.hold_event = 1'b0;
@@ -379,7 +389,7 @@ module tb_csr;
     check("header STATUS.QUEUE_COUNT", lip_regs_field(0), 32'h0000_00F0);
     check("header STATUS.PASS", lip_regs_field(1), 32'h0000_0F00);
     check("header STATUS.SLOT", lip_regs_field(2), 32'h0000_7000);
-    check("header STATUS.DONE_COUNT", lip_regs_field(3), 32'h000F_0000);
+    check("header STATUS.DONE_COUNT", lip_regs_field(3), 32'h001F_0000);
     check("header SUBMIT_RESULT.REASON", lip_regs_field(4), 32'h0000_00F0);
     check("header SUBMIT_RESULT.SLOT", lip_regs_field(5), 32'h0000_0700);
     check("header IRQ bits", lip_regs_field(6), 32'h0000_3FF7);
@@ -532,6 +542,8 @@ module tb_csr;
     job.rec_count = 4'd8;
     axi_idle = 1'b1;
     expect_read("STATUS fields", 16'h014, 32'h0008_4577);
+    job.rec_count = 5'd16;
+    expect_read("STATUS.DONE_COUNT of 16", 16'h014, 32'h0010_4577);
     job.queue_count = '0;
     job.active = 1'b0;
     job.held = 1'b0;
@@ -708,6 +720,112 @@ module tb_csr;
   endtask
 
   // 64-bit counters read as a pair while they change every cycle
+  // Stand-in copy engine of lip_seq: after an accepted request it steps the
+  // row index and keeps copy_busy high for its rows and one more cycle, and
+  // collects the staging rows that lip_csr returns a cycle later
+  prm_row_t copied[PRM_ROWS];
+  int copy_rows = 0;
+  bit copy_on_request = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job.copy_busy <= 1'b0;
+      job.copy_row <= '0;
+      copy_rows = 0;
+    end else begin
+      if (job.copy_busy) begin
+        if (int'(job.copy_row) >= 1 && int'(job.copy_row) <= PRM_ROWS)
+          copied[int'(job.copy_row) - 1] = job.copy_data;
+        if (int'(job.copy_row) == copy_rows) begin
+          job.copy_busy <= 1'b0;
+        end else begin
+          job.copy_row <= job.copy_row + 1'b1;
+        end
+      end else if (copy_on_request && (job.submit || job.update)) begin
+        job.copy_busy <= 1'b1;
+        job.copy_row <= '0;
+        copy_rows = job.submit ? PRM_ROWS : PRM_UPDATE_ROWS;
+      end
+    end
+  end
+
+  // Staging rows as the interface specification maps the staging bank, and
+  // the hold of the access after SUBMIT or UPDATE
+  task automatic test_copy();
+    job_prm_t want;
+    logic [31:0] data;
+    want = '0;
+    want.tag = 16'hBEEF;
+    want.channel = 1'b1;
+    want.mode = MODE_CS;
+    want.replica = 1'b1;
+    want.hold_raw = 1'b1;
+    want.out_fmt = FMT_POWER_U16;
+    want.looks_rg_m1 = 3'd5;
+    want.looks_az_m1 = 3'd6;
+    want.log2_nr = 4'd11;
+    want.log2_np = 4'd12;
+    want.chirp_len = 15'h5A5C;
+    want.aperture = 15'h3218;
+    want.az_start = 14'h2ABC;
+    want.p0 = 32'hDEAD_BEE1;
+    want.work_base = 40'hA1_2345_6780;
+    want.out_base = 40'hB2_3456_7800;
+    want.out_stride = 32'h0001_2340;
+    want.rtable_base = 40'hC3_4567_8000;
+    want.atable_base = 40'hD4_5678_0000;
+    want.dce_base = 40'hE5_6780_0040;
+    want.out_scale = 32'h3F80_0001;
+    want.aux_base = 40'hF6_7800_00C0;
+    for (int i = 0; i < GEO_WORDS; i++) want.geo[i] = $urandom;
+    wr(16'h100, {1'b0, want.looks_az_m1, 1'b0, want.looks_rg_m1, 2'b00, want.out_fmt, want.hold_raw,
+                 want.replica, want.mode, want.channel, want.tag});
+    wr(16'h104, {24'd0, want.log2_np, want.log2_nr});
+    wr(16'h108, 32'(want.chirp_len));
+    wr(16'h10C, 32'(want.aperture));
+    wr(16'h110, 32'(want.az_start));
+    wr(16'h114, want.p0);
+    wr(16'h118, want.work_base[31:0]);
+    wr(16'h11C, 32'(want.work_base[39:32]));
+    wr(16'h120, want.out_base[31:0]);
+    wr(16'h124, 32'(want.out_base[39:32]));
+    wr(16'h128, want.out_stride);
+    wr(16'h12C, want.rtable_base[31:0]);
+    wr(16'h130, 32'(want.rtable_base[39:32]));
+    wr(16'h134, want.atable_base[31:0]);
+    wr(16'h138, 32'(want.atable_base[39:32]));
+    wr(16'h13C, want.dce_base[31:0]);
+    wr(16'h140, 32'(want.dce_base[39:32]));
+    wr(16'h144, want.out_scale);
+    wr(16'h148, want.aux_base[31:0]);
+    wr(16'h14C, 32'(want.aux_base[39:32]));
+    for (int i = 0; i < GEO_WORDS; i++) wr(16'(16'h180 + 4 * i), want.geo[i]);
+    check("checked fields to lip_seq", 32'(job.stage == stage_view(want)), 1);
+
+    // SUBMIT: every row, and a staging write right after it waits for the copy
+    copy_on_request = 1;
+    waits_allowed = 1;
+    wr(16'h010, 32'h1);
+    wr(16'h114, 32'h1111_2222);
+    check("access after SUBMIT waits", 32'(last_wait > 0), 1);
+    check("copy finished before the held access", 32'(job.copy_busy), 0);
+    for (int r = 0; r < PRM_ROWS; r++) check($sformatf("SUBMIT row %0d", r), 32'(copied[r] == prm_row(want, prm_row_idx_t'(r))), 1);
+    expect_read("held write lands after the copy", 16'h114, 32'h1111_2222);
+    check("no wait without a copy", 32'(last_wait), 0);
+
+    // UPDATE copies its rows, and an access after a rejected request (no
+    // copy) does not wait
+    want.p0 = 32'h1111_2222;
+    wr(16'h010, 32'h2);
+    expect_read("read after UPDATE", 16'h110, 32'(want.az_start));
+    check("read after UPDATE waited", 32'(last_wait > 0), 1);
+    for (int r = 0; r < PRM_UPDATE_ROWS; r++) check($sformatf("UPDATE row %0d", r), 32'(copied[r] == prm_row(want, prm_row_idx_t'(r))), 1);
+    copy_on_request = 0;
+    wr(16'h010, 32'h1);
+    expect_read("read after a rejected SUBMIT", 16'h114, 32'h1111_2222);
+    check("no wait after a rejected SUBMIT", 32'(last_wait), 0);
+    waits_allowed = 0;
+  endtask
+
   task automatic test_wide_counters();
     logic [6:0] lo_offsets[5] = '{7'h00, 7'h08, 7'h40, 7'h48, 7'h50};
     for (int ch = 0; ch < 2; ch++) begin
@@ -793,6 +911,7 @@ module tb_csr;
     test_channels();
     test_release();
     test_wide_counters();
+    test_copy();
 
     // Reset in mid-traffic clears the registers again
     wr(16'h028, 32'h3FF7);

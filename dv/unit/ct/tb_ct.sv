@@ -1,4 +1,6 @@
 // lip_ct unit testbench
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_ct #(
     parameter int BUILD = BUILD_RD
 );
@@ -1089,29 +1091,14 @@ module tb_ct #(
   endtask
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = (BUILD == BUILD_CS) ? 64'd9_000_000 : 64'd1_200_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (errors != 0 || failed != 0)) begin
-      $display("tb_ct: %0d passed, %0d failed", passed, failed + (errors != 0));
-      $fatal(1, "tb_ct: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("tb_ct: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_ct: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("tb_ct: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME ("tb_ct"),
+      .LIMIT((BUILD == BUILD_CS) ? 64'd9_000_000 : 64'd1_200_000)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (passed),
+      .failed     (failed),
+      .case_failed(errors != 0)
+  );
 
 endmodule

@@ -1,5 +1,7 @@
 // Unit testbench of lip_ingest: both channels against AXI write slaves with
 // random backpressure, checked against the model in tb_ingest_model_pkg
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_ingest #(
     parameter int BUILD = BUILD_RD
 );
@@ -627,31 +629,17 @@ module tb_ingest #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = CS ? 64'd1_200_000 : 64'd1_050_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    // The limit is sized for the default eight batches
-    watchdog_limit = watchdog_limit / 8 * longint'(batches > 8 ? batches : 8);
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (failed != 0)) begin
-      $display("tb_ingest (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed);
-      $fatal(1, "tb_ingest: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("tb_ingest (%s build): %0d passed, %0d failed", CS ? "CS" : "RD", passed, failed + 1);
-      $fatal(1, "tb_ingest: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("tb_ingest: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME    ("tb_ingest"),
+      .LABEL   (CS ? "tb_ingest (CS build)" : "tb_ingest (RD build)"),
+      .LIMIT   (CS ? 64'd1_200_000 : 64'd1_050_000),
+      .RUNS_ARG("batches"),
+      .RUNS    (8)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (passed),
+      .failed     (failed),
+      .case_failed(1'b0)
+  );
 
 endmodule

@@ -1,6 +1,8 @@
 // Unit testbench of lip_out: output passes of every format with random
 // stalls, checked byte by byte against the image computed here from the
 // trim, layout and power rules, with the arithmetic from out_ref.c
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_out;
   import lip_pkg::*;
 
@@ -669,31 +671,16 @@ module tb_out;
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd1_300_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    // The limit is sized for the default eight random passes
-    watchdog_limit = watchdog_limit / 8 * longint'(random_passes > 8 ? random_passes : 8);
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (failed != 0)) begin
-      $display("tb_out: %0d passed, %0d failed", passed, failed);
-      $fatal(1, "tb_out: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("tb_out: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_out: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("tb_out: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME    ("tb_out"),
+      .LIMIT   (64'd1_300_000),
+      .RUNS_ARG("passes"),
+      .RUNS    (8)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (passed),
+      .failed     (failed),
+      .case_failed(1'b0)
+  );
 
 endmodule

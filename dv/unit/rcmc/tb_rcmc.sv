@@ -1,4 +1,6 @@
 // Unit testbench of lip_rcmc against the C reference interpolation
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_rcmc;
   import lip_pkg::*;
 
@@ -404,31 +406,15 @@ module tb_rcmc;
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd2_700_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    // The slow runs are far longer than the plain one
-    if ($test$plusargs("slow")) watchdog_limit *= 64;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (failed != 0)) begin
-      $display("rcmc: %0d passed, %0d failed", passed, failed);
-      $fatal(1, "rcmc: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("rcmc: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "rcmc: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("rcmc: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME      ("rcmc"),
+      .LIMIT     (64'd2_700_000),
+      .SLOW_SCALE(64)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (passed),
+      .failed     (failed),
+      .case_failed(1'b0)
+  );
 
 endmodule

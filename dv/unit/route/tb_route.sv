@@ -1,5 +1,7 @@
 // lip_route with the two FFT inputs ready independently, in passes B and D
 // and, in the CS build, in the CS chains
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_route #(
     parameter int BUILD = BUILD_RD
 );
@@ -561,29 +563,14 @@ module tb_route #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd500_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (errors != 0)) begin
-      $display("route: %0d passed, %0d failed", checks - errors, errors);
-      $fatal(1, "route: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("route: %0d passed, %0d failed", checks - errors, errors + 1);
-      $fatal(1, "route: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("route: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME ("route"),
+      .LIMIT(64'd500_000)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (checks - errors),
+      .failed     (errors),
+      .case_failed(1'b0)
+  );
 
 endmodule

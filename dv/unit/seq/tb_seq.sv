@@ -32,6 +32,8 @@ module tb_seq #(
     longint update_cycle;
     logic [GEO_WORDS-1:0][31:0] geo_new;
     index_t az_new;
+    // Job ends seen in the slot before this job took it
+    int ends_before;
   } model_job_t;
 
   logic   clk = 1'b0;
@@ -42,6 +44,12 @@ module tb_seq #(
   lip_pass_if pass ();
   lip_evt_if evt ();
   lip_ingest_if ingest ();
+
+  // Staging bank as lip_csr holds it: the checked fields, and a row for the
+  // slot copy one cycle after its index
+  job_prm_t stage_bank;
+  always_comb job.stage = stage_view(stage_bank);
+  always @(posedge clk) job.copy_data <= prm_row(stage_bank, job.copy_row);
 
   lip_seq #(
       .BUILD (BUILD),
@@ -82,6 +90,7 @@ module tb_seq #(
   int starts = 0;
   int stops = 0;
   int update_meetings = 0;
+  int last_copy_wait = 0;
 
   function automatic logic [31:0] further(logic [31:0] base, logic [31:0] value);
     return (value - base < 32'h8000_0000) ? value : base;
@@ -118,7 +127,10 @@ module tb_seq #(
     record.slot_bad_count = entry.slot_bad;
     record.nonfinite_count = entry.nonfinite;
     records.push_back(record);
-    if (records.size() > QUEUE_DEPTH) void'(records.pop_front());
+    if (records.size() > DONE_DEPTH) begin
+      failed++;
+      $display("FAIL more than %0d records waiting in the model (cycle %0d)", DONE_DEPTH, cycle);
+    end
   endfunction
 
   function automatic pass_t model_next(pass_t current);
@@ -164,6 +176,7 @@ module tb_seq #(
       return RSN_BAD_ALIGN;
     if (prm.p0 - model_rp[prm.channel] >= 32'h8000_0000) return RSN_RELEASED;
     if (queue.size() >= QUEUE_DEPTH) return RSN_QUEUE_FULL;
+    if (queue.size() + records.size() >= DONE_DEPTH) return RSN_RECORD_FULL;
     return RSN_OK;
   endfunction
 
@@ -213,10 +226,29 @@ module tb_seq #(
     end
   end
 
+  // Active job ends per slot, so that a test may look for an end it missed
+  int slot_ends[QUEUE_DEPTH];
+  always @(posedge clk) begin
+    if (rst_n && dut.end_now) slot_ends[dut.active_slot] <= slot_ends[dut.active_slot] + 1;
+  end
+
+  // Load grants, and the pass start that follows each one
+  longint grant_cycle = 0;
+  longint first_grant = 0;
+  int grants = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.load_grant) begin
+      grant_cycle <= cycle;
+      grants++;
+      if (first_grant < 0) first_grant <= cycle;
+    end
+  end
+
   // Pass start monitor
   logic [31:0] seg_last;
   always @(posedge clk) begin
     if (rst_n && pass.ctl.start) begin
+      check("start 29 cycles after its load grant", cycle - grant_cycle, 29);
       starts++;
       if (queue.size() == 0) begin
         failed++;
@@ -245,26 +277,23 @@ module tb_seq #(
                       (done_count[head.prm.channel] - seg_last < 32'h8000_0000));
         end
 
-        // Geometry is the old set or the new set, never a mix
+        // An UPDATE reaches the start whose load was granted after its
+        // request cycle, and the whole set is loaded every time
         if (head.update_open) begin
-          bit is_new;
-          bit is_old;
-          is_new = pass.ctl.prm.geo == head.geo_new && pass.ctl.prm.az_start == head.az_new;
-          is_old = pass.ctl.prm.geo == head.prm.geo && pass.ctl.prm.az_start == head.prm.az_start;
-          if (cycle >= head.update_cycle + 2) begin
-            expect_true("update applied by next start", is_new);
+          job_prm_t new_set;
+          new_set = head.prm;
+          new_set.geo = head.geo_new;
+          new_set.az_start = head.az_new;
+          if (grant_cycle > head.update_cycle) begin
+            check("update reaches a load granted after it", pass.ctl.prm == new_set, 1);
+            queue[0].prm = new_set;
+            queue[0].update_open = 0;
           end else begin
-            expect_true("update old or new, never a mix", is_new || is_old);
+            check("load granted before the update keeps the old set", pass.ctl.prm == head.prm, 1);
             update_meetings++;
           end
-          if (is_new) begin
-            queue[0].prm.geo = head.geo_new;
-            queue[0].prm.az_start = head.az_new;
-            queue[0].update_open = 0;
-          end
         end else begin
-          check("start geometry", pass.ctl.prm.geo == head.prm.geo, 1);
-          check("start az_start", pass.ctl.prm.az_start, head.prm.az_start);
+          check("start loads the whole set", pass.ctl.prm == head.prm, 1);
         end
         queue[0].next = model_next(head.next);
       end
@@ -281,7 +310,7 @@ module tb_seq #(
     expected = expect_reason(prm, ring_log2_nr);
     check({what, " model agrees with the test"}, expected, want);
     @(negedge clk);
-    job.stage = prm;
+    stage_bank = prm;
     @(negedge clk);
     job.submit = 1'b1;
     @(negedge clk);
@@ -289,10 +318,12 @@ module tb_seq #(
     check({what, " done"}, job.submit_done, 1);
     check({what, " reason"}, job.submit_reason, expected);
     check({what, " ok"}, job.submit_ok, expected == RSN_OK);
+    check({what, " copy only when accepted"}, job.copy_busy, expected == RSN_OK);
     if (job.submit_ok) begin
       model_job_t entry;
       entry.prm  = prm;
       entry.slot = job.submit_slot;
+      entry.ends_before = slot_ends[entry.slot];
       entry.next = P_FIRST;
       foreach (queue[i]) begin
         if (queue[i].slot == entry.slot) begin
@@ -303,6 +334,20 @@ module tb_seq #(
       queue.push_back(entry);
       update_rp();
     end
+    wait_copy(what);
+  endtask
+
+  // The APB hold: nothing changes the staging bank while a copy runs. The
+  // wait is counted from the cycle after the request, like PREADY low on an
+  // access phase that begins there.
+  task automatic wait_copy(string what);
+    int waited = 0;
+    while (job.copy_busy) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true({what, " copy wait within 73 cycles"}, waited <= 73);
+    last_copy_wait = waited;
   endtask
 
   function automatic job_prm_t base_job(logic channel, logic [31:0] p0, logic [15:0] tag);
@@ -402,11 +447,7 @@ module tb_seq #(
     int limit = 20000;
     model_job_t head;
     head = queue[0];
-    while (!(job.active && job.active_slot == head.slot) && limit > 0) begin
-      @(negedge clk);
-      limit--;
-    end
-    while (job.active && job.active_slot == head.slot && limit > 0) begin
+    while (slot_ends[head.slot] == head.ends_before && limit > 0) begin
       @(negedge clk);
       limit--;
     end
@@ -691,7 +732,7 @@ module tb_seq #(
       for (int i = 0; i < GEO_WORDS; i++) staged.geo[i] = $urandom;
       staged.az_start = 14'd77;
       @(negedge clk);
-      job.stage = staged;
+      stage_bank = staged;
       job.update_slot = queue[0].slot;
       job.update = 1'b1;
       queue[0].update_open = 1;
@@ -701,6 +742,8 @@ module tb_seq #(
       @(negedge clk);
       job.update = 1'b0;
       check("update while held", job.update_ok, 1);
+      wait_copy("update while held");
+      check("update copy while idle takes 19 cycles", last_copy_wait, 19);
       wait_cycles(20);
       check("no start after update while held", starts, starts0);
     end
@@ -737,6 +780,8 @@ module tb_seq #(
     check_records("holds");
   endtask
 
+  int grant_offsets[3] = '{1, 28, 29};
+
   // UPDATE around a pass start: old or new set, and new from the next start
   task automatic test_update();
     done_valid = 2'b11;
@@ -754,7 +799,9 @@ module tb_seq #(
       for (int i = 0; i < GEO_WORDS; i++) staged.geo[i] = $urandom;
       staged.az_start = 14'($urandom_range(0, 511));
       staged.p0 = 32'hFFFF_0000;
-      job.stage = staged;
+      staged.out_scale = $urandom;
+      staged.work_base = 40'h77_0000_0000;
+      stage_bank = staged;
       job.update_slot = queue[0].slot;
       job.update = 1'b1;
       queue[0].update_open = 1;
@@ -765,9 +812,61 @@ module tb_seq #(
       job.update = 1'b0;
       check("update ok", job.update_ok, 1);
       check("update reason", job.update_reason, RSN_OK);
+      wait_copy("update");
       finish_head(0, '0, '0, "update job");
+      check_records("update sweep");
     end
     expect_true("an update met a pass start", update_meetings > 0);
+
+    // UPDATE aimed from the load grant G of the second pass: in G + 1, in
+    // G + 28 when the start is decided, and in G + 29 when the port shows it.
+    // The load was granted first, so the second pass keeps the old set and the
+    // third pass takes the new one.
+    foreach (grant_offsets[n]) begin
+      job_prm_t prm;
+      job_prm_t staged;
+      int starts0;
+      int meetings0;
+      prm = base_job(1, 25_000 + 600 * n, 16'(16'h200 + n));
+      pulse_submit(prm, RSN_OK, "update after grant job");
+      wait (pass.ctl.start && pass.ctl.pass == P_FIRST);
+      @(negedge clk);
+      while (!dut.load_grant) @(negedge clk);
+      starts0 = starts;
+      meetings0 = update_meetings;
+      repeat (grant_offsets[n]) @(negedge clk);
+
+      staged = prm;
+      for (int i = 0; i < GEO_WORDS; i++) staged.geo[i] = $urandom;
+      staged.az_start = 14'($urandom_range(0, 511));
+      staged.p0 = 32'hFFFF_0000;
+      staged.work_base = 40'h77_0000_0000;
+      stage_bank = staged;
+      job.update_slot = queue[0].slot;
+      job.update = 1'b1;
+      queue[0].update_open = 1;
+      queue[0].update_cycle = cycle;
+      queue[0].geo_new = staged.geo;
+      queue[0].az_new = staged.az_start;
+      @(negedge clk);
+      job.update = 1'b0;
+      check($sformatf("update at G + %0d ok", grant_offsets[n]), job.update_ok, 1);
+
+      // Pass of the granted load
+      while (starts == starts0) @(negedge clk);
+      check($sformatf("update at G + %0d misses the granted pass", grant_offsets[n]),
+            pass.ctl.prm.geo == prm.geo && pass.ctl.prm.az_start == prm.az_start, 1);
+      check($sformatf("update at G + %0d met the granted pass", grant_offsets[n]),
+            update_meetings - meetings0, 1);
+
+      // Pass after it
+      while (starts == starts0 + 1) @(negedge clk);
+      check($sformatf("update at G + %0d reaches the pass after", grant_offsets[n]),
+            pass.ctl.prm.geo == staged.geo && pass.ctl.prm.az_start == staged.az_start, 1);
+      check($sformatf("update at G + %0d closed", grant_offsets[n]), queue[0].update_open, 0);
+      finish_head(0, '0, '0, "update after grant job");
+      check_records("update after grant");
+    end
 
     // UPDATE to an empty slot and with AZ_START past N_p
     @(negedge clk);
@@ -780,7 +879,7 @@ module tb_seq #(
     stretch = 1;
     pulse_submit(base_job(0, 30000, 16'hCF), RSN_OK, "update trim job");
     @(negedge clk);
-    job.stage.az_start = 14'd600;
+    stage_bank.az_start = 14'd600;
     job.update_slot = queue[0].slot;
     job.update = 1'b1;
     @(negedge clk);
@@ -989,13 +1088,28 @@ module tb_seq #(
       @(negedge clk);
       wait_cycles(offset % 12);
       abort(0);
+      check_records("abort sweep");
     end
     busy_max = 25;
     check_records("stops");
     check("queue empty", job.queue_count, 0);
   endtask
 
-  // Record FIFO overflow keeps the newest eight
+  // Removes the oldest record and checks it against the model
+  task automatic pop_record(string what);
+    job_record_t want;
+    want = records.pop_front();
+    check({what, " popped record valid"}, job.rec_valid, 1);
+    check({what, " popped record tag"}, job.rec.tag, want.tag);
+    check({what, " popped record status"}, job.rec.status, want.status);
+    @(negedge clk);
+    job.rec_pop = 1'b1;
+    @(negedge clk);
+    job.rec_pop = 1'b0;
+  endtask
+
+  // Records are never overwritten: SUBMIT is refused for record space, and
+  // the same SUBMIT is accepted after one DONE_POP
   task automatic test_records();
     stretch = 1;
     for (int round = 0; round < 2; round++) begin
@@ -1004,11 +1118,22 @@ module tb_seq #(
       end
       abort(1);
     end
+    wait_cycles(2);
+    check("fourteen records waiting", job.rec_count, 14);
+    pulse_submit(base_job(1, 400_100, 16'h1E0), RSN_OK, "fifteenth job");
+    pulse_submit(base_job(1, 400_110, 16'h1E1), RSN_OK, "sixteenth job");
+    pulse_submit(base_job(1, 400_120, 16'h1E2), RSN_RECORD_FULL, "no record space");
+    check("RECORD_FULL leaves the queue", job.queue_count, 2);
+    pop_record("room for one");
+    pulse_submit(base_job(1, 400_120, 16'h1E2), RSN_OK, "same job after DONE_POP");
+    abort(1);
+    wait_cycles(2);
+    check("sixteen records waiting", job.rec_count, 16);
+    pulse_submit(base_job(0, 400_200, 16'h1E3), RSN_RECORD_FULL, "empty queue, sixteen records");
     stretch = 0;
-    check("record FIFO full", job.rec_count, 8);
+    check_records("record store");
 
     // A pop with nothing waiting has no effect
-    check_records("overflow");
     @(negedge clk);
     job.rec_pop = 1'b1;
     @(negedge clk);
@@ -1016,41 +1141,280 @@ module tb_seq #(
     check("pop on empty", job.rec_count, 0);
   endtask
 
-  // Reset in mid-traffic, then a SUBMIT in the first cycle after
-  task automatic test_reset();
+  // Eight jobs queued, and one request cycle with SUBMIT, ABORT0 and ABORT1
+  // meets the normal end of the active job: nine records in that cycle, the
+  // ended job first, the new job last in the ended job's slot
+  task automatic test_nine_records();
+    job_prm_t late;
+    int guard = 0;
+    slot_t ended_slot;
+    done_valid = 2'b11;
+    done_count = '{32'd2_000_000, 32'd2_000_000};
+    busy_max = 10;
     stretch = 1;
-    pulse_submit(base_job(0, 500_000, 16'h1F0), RSN_OK, "before reset");
-    pulse_submit(base_job(1, 500_000, 16'h1F1), RSN_OK, "before reset");
-    wait_cycles(10);
+    for (int i = 0; i < 8; i++) begin
+      pulse_submit(base_job(i % 2, 600_000 + 10 * i, 16'(16'h300 + i)), RSN_OK, "nine records fill");
+    end
+    check("eight queued", job.queue_count, 8);
+    late = base_job(1, 600_500, 16'h3FF);
     @(negedge clk);
-    rst_n   = 1'b0;
+    stage_bank = late;
     stretch = 0;
-    @(negedge clk);
-    job.stage  = base_job(0, 7, 16'h1F2);
+    while (!dut.end_now && guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    expect_true("aimed at the first job end", dut.end_now);
+    ended_slot = dut.active_slot;
     job.submit = 1'b1;
-    @(negedge clk);
-    check("queue cleared in reset", job.queue_count, 0);
-    check("records cleared in reset", job.rec_count, 0);
-    check("RP cleared", job.release_pt[0], 0);
-    rst_n = 1'b1;
+    job.abort = 2'b11;
     @(negedge clk);
     job.submit = 1'b0;
-    check("submit in first cycle after reset", job.submit_ok, 1);
-    queue.delete();
-    records.delete();
-    floor_pt = '{0, 0};
-    model_rp = '{0, 0};
+    job.abort = '0;
+    check("SUBMIT takes the ended job's slot", job.submit_ok, 1);
+    check("new job in the ended job's slot", job.submit_slot, ended_slot);
     begin
       model_job_t entry;
-      entry.prm  = base_job(0, 7, 16'h1F2);
+      entry.prm = late;
       entry.slot = job.submit_slot;
+      entry.ends_before = slot_ends[entry.slot];
       entry.next = P_FIRST;
-      queue.push_back(entry);
+      push_record(queue[0], 0, '0, '0);
+      for (int i = 1; i < queue.size(); i++) push_record(queue[i], 1, '0, '0);
+      push_record(entry, 1, '0, '0);
+      queue.delete();
       update_rp();
     end
-    done_count[0] = 1000;
-    finish_head(0, '0, '0, "after reset");
-    check_records("reset");
+    wait_copy("nine records");
+    check("queue empty after both aborts", job.queue_count, 0);
+    check("nine records from one cycle", job.rec_count, 9);
+    check_records("nine records");
+  endtask
+
+  // ABORT in each cycle of a first load, from its grant to the pass start
+  task automatic test_abort_load();
+    done_valid = 2'b11;
+    done_count = '{32'd2_000_000, 32'd2_000_000};
+    busy_max = 10;
+    for (int offset = 0; offset <= 30; offset++) begin
+      int starts0;
+      bit head_active;
+      int guard = 0;
+      pulse_submit(base_job(0, 700_000 + 600 * offset, 16'(16'h400 + offset)), RSN_OK,
+                   "abort in load");
+      while (!dut.load_grant && guard < 200) begin
+        @(negedge clk);
+        guard++;
+      end
+      expect_true("first load granted", dut.load_grant);
+      starts0 = starts;
+      repeat (offset) @(negedge clk);
+      job.abort[0] = 1'b1;
+      head_active = job.active;
+      @(negedge clk);
+      job.abort = '0;
+      check($sformatf("active from the grant, abort offset %0d", offset), head_active, offset > 0);
+      if (head_active) begin
+        finish_head(1, '0, '0, "abort in load");
+      end else begin
+        push_record(queue.pop_front(), 1, '0, '0);
+        update_rp();
+      end
+      check($sformatf("no pass start for an abort at load cycle %0d", offset), starts - starts0,
+            (offset >= 29) ? 1 : 0);
+      check_records($sformatf("abort at load cycle %0d", offset));
+    end
+  endtask
+
+  // A SUBMIT copy and a pass-start load asked for in the same cycle, and one
+  // cycle apart: the waiting copy goes first, a granted load keeps the engine
+  task automatic test_copy_meets_load();
+    longint request;
+    done_valid = 2'b11;
+    done_count = '{32'd2_000_000, 32'd2_000_000};
+    busy_max = 8;
+    for (int variant = 0; variant < 2; variant++) begin
+      int guard = 0;
+      @(negedge clk);
+      job.step = 1'b1;
+      pulse_submit(base_job(0, 900_000 + 2000 * variant, 16'(16'h600 + 2 * variant)), RSN_OK,
+                   "held job");
+      while (!job.held && guard < 5000) begin
+        @(negedge clk);
+        guard++;
+      end
+      check("held after the first pass", job.held, 1);
+      stage_bank = base_job(1, 900_500 + 2000 * variant, 16'(16'h601 + 2 * variant));
+      @(negedge clk);
+      job.step = 1'b0;
+      job.resume = 1'b1;
+      request = cycle;
+      first_grant = -1;
+      if (variant == 1) begin
+        @(negedge clk);
+        job.resume = 1'b0;
+      end
+      job.submit = 1'b1;
+      @(negedge clk);
+      job.submit = 1'b0;
+      job.resume = 1'b0;
+      check("SUBMIT next to a load ok", job.submit_ok, 1);
+      begin
+        model_job_t entry;
+        entry.prm = stage_bank;
+        entry.slot = job.submit_slot;
+        entry.ends_before = slot_ends[entry.slot];
+        entry.next = P_FIRST;
+        queue.push_back(entry);
+        update_rp();
+      end
+      wait_copy("SUBMIT next to a load");
+      wait_cycles(30);
+      if (variant == 0) begin
+        check("copy first, load granted after its 28 cycles", first_grant - request, 29);
+        check("SUBMIT copy not delayed", last_copy_wait, 28);
+      end else begin
+        check("load granted in its request cycle", first_grant - request, 1);
+        check("SUBMIT copy waits for the load", last_copy_wait, 28 + 26);
+      end
+      drain_normal("SUBMIT next to a load");
+    end
+    check_records("copy meets load");
+  endtask
+
+  // SUBMIT into an empty, idle queue: the copy holds the next access for 28
+  // cycles, and the first load is granted right after the last row
+  task automatic test_copy_timing();
+    int grants0;
+    done_valid = 2'b11;
+    done_count = '{32'd2_000_000, 32'd2_000_000};
+    busy_max = 10;
+    wait_cycles(5);
+    grants0 = grants;
+    pulse_submit(base_job(1, 800_000, 16'h500), RSN_OK, "copy timing");
+    check("SUBMIT copy holds 28 cycles", last_copy_wait, 28);
+    check("no load before the copy is written", grants - grants0, 0);
+    @(negedge clk);
+    expect_true("first load granted after the last row", grants - grants0 == 1 || dut.load_grant);
+    drain_normal("copy timing");
+
+    // SUBMIT and UPDATE of the new job in one request: both copies, then the load
+    begin
+      job_prm_t prm;
+      job_prm_t staged;
+      prm = base_job(0, 800_600, 16'h501);
+      pulse_submit(prm, RSN_OK, "before a two-copy request");
+      staged = base_job(1, 801_200, 16'h502);
+      @(negedge clk);
+      stage_bank = staged;
+      @(negedge clk);
+      job.submit = 1'b1;
+      job.update = 1'b1;
+      job.update_slot = queue[0].slot;
+      queue[0].update_open = 1;
+      queue[0].update_cycle = cycle;
+      queue[0].geo_new = staged.geo;
+      queue[0].az_new = staged.az_start;
+      @(negedge clk);
+      job.submit = 1'b0;
+      job.update = 1'b0;
+      check("two-copy SUBMIT ok", job.submit_ok, 1);
+      check("two-copy UPDATE ok", job.update_ok, 1);
+      begin
+        model_job_t entry;
+        entry.prm = staged;
+        entry.slot = job.submit_slot;
+      entry.ends_before = slot_ends[entry.slot];
+        entry.next = P_FIRST;
+        queue.push_back(entry);
+        update_rp();
+      end
+      wait_copy("two copies");
+      expect_true("two copies hold at least 47 cycles", last_copy_wait >= 47);
+      drain_normal("two copies");
+    end
+    check_records("copy timing");
+  endtask
+
+  // Reset in mid-traffic, then a SUBMIT held through the reset and one whose
+  // access phase is the first cycle after it. The staging bank is driven
+  // straight into the port, so both SUBMITs can pass validation here.
+  task automatic test_reset();
+    for (int delay = 0; delay < 2; delay++) begin
+      job_prm_t prm;
+      int starts0;
+      stretch = 1;
+      pulse_submit(base_job(0, 500_000, 16'(16'h1F0 + 4 * delay)), RSN_OK, "before reset");
+      pulse_submit(base_job(1, 500_000, 16'(16'h1F1 + 4 * delay)), RSN_OK, "before reset");
+      wait_cycles(10);
+      @(negedge clk);
+      rst_n   = 1'b0;
+      stretch = 0;
+      @(negedge clk);
+      prm = base_job(0, 7, 16'(16'h1F2 + 4 * delay));
+      stage_bank = prm;
+      job.submit = delay == 0;
+      @(negedge clk);
+      check("queue cleared in reset", job.queue_count, 0);
+      check("records cleared in reset", job.rec_count, 0);
+      check("RP cleared", job.release_pt[0], 0);
+      rst_n = 1'b1;
+      repeat (delay) @(negedge clk);
+      job.submit = 1'b1;
+      @(negedge clk);
+      job.submit = 1'b0;
+      check($sformatf("SUBMIT request in cycle %0d after reset", delay + 1), job.submit_ok, 1);
+      queue.delete();
+      records.delete();
+      floor_pt = '{0, 0};
+      model_rp = '{0, 0};
+      begin
+        model_job_t entry;
+        entry.prm  = prm;
+        entry.slot = job.submit_slot;
+        entry.ends_before = slot_ends[entry.slot];
+        entry.next = P_FIRST;
+        queue.push_back(entry);
+        update_rp();
+      end
+      starts0 = starts;
+      done_count[0] = 1000;
+      finish_head(0, '0, '0, "after reset");
+      check("every pass after reset started", starts - starts0, PASSES);
+      check_records("reset");
+    end
+
+    // Reset while a SUBMIT copy writes its rows: the queue and the records
+    // are empty after it, and the next job runs on its own set
+    for (int offset = 2; offset < 20; offset += 14) begin
+      job_prm_t prm;
+      int starts0;
+      @(negedge clk);
+      stage_bank = base_job(1, 510_000, 16'(16'h210 + offset));
+      @(negedge clk);
+      job.submit = 1'b1;
+      @(negedge clk);
+      job.submit = 1'b0;
+      check("SUBMIT cut by reset ok", job.submit_ok, 1);
+      wait_cycles(offset);
+      expect_true($sformatf("copy running %0d cycles after its request", offset), job.copy_busy);
+      do_reset();
+      @(negedge clk);
+      check("queue empty after reset in a copy", job.queue_count, 0);
+      check("records empty after reset in a copy", job.rec_count, 0);
+      check("no record valid after reset in a copy", job.rec_valid, 0);
+      check("no copy after reset in a copy", job.copy_busy, 0);
+      check("no active job after reset in a copy", job.active, 0);
+
+      done_valid = 2'b11;
+      done_count = '{32'd10_000, 32'd10_000};
+      prm = base_job(1, 600, 16'(16'h230 + offset));
+      pulse_submit(prm, RSN_OK, "first job after reset in a copy");
+      starts0 = starts;
+      finish_head(0, '0, '0, "first job after reset in a copy");
+      check("every pass after reset in a copy started", starts - starts0, PASSES);
+      check_records("reset in a copy");
+    end
   endtask
 
   initial begin
@@ -1071,6 +1435,14 @@ module tb_seq #(
     test_records();
     $display("tb_seq: reset");
     test_reset();
+    $display("tb_seq: nine records in one cycle");
+    test_nine_records();
+    $display("tb_seq: abort in a first load");
+    test_abort_load();
+    $display("tb_seq: copy timing");
+    test_copy_timing();
+    $display("tb_seq: copy next to a load");
+    test_copy_meets_load();
     $display("tb_seq: error and abort in every pass");
     test_every_pass();
     $display("tb_seq: %0d passed, %0d failed", passed, failed);

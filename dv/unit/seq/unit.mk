@@ -1,6 +1,6 @@
 # lip_seq unit test, RD and CS builds
 SEQ_BUILD := $(BUILD_DIR)/unit-seq
-SEQ_SOURCES := rtl/lip_pkg.sv rtl/if/lip_job_if.sv rtl/if/lip_pass_if.sv rtl/if/lip_evt_if.sv \
+SEQ_SOURCES := rtl/lip_pkg.sv rtl/common/lip_ram_pkg.sv rtl/common/lip_ram_1r1w.sv rtl/if/lip_job_if.sv rtl/if/lip_pass_if.sv rtl/if/lip_evt_if.sv \
 	rtl/if/lip_ingest_if.sv $(shell cat rtl/seq/files.f rtl/seq/chk.f) dv/unit/seq/tb_seq.sv
 SEQ_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/seq/*)
 

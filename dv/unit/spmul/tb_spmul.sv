@@ -1,4 +1,6 @@
 // Unit testbench of lip_spmul against the model's binary32 operators
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_spmul #(
     parameter int BUILD = 0
 );
@@ -465,29 +467,14 @@ module tb_spmul #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = (BUILD == BUILD_CS) ? 64'd100_000 : 64'd130_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (failed != 0)) begin
-      $display("spmul: %0d passed, %0d failed", passed, failed);
-      $fatal(1, "spmul: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("spmul: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "spmul: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("spmul: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME ("spmul"),
+      .LIMIT((BUILD == BUILD_CS) ? 64'd100_000 : 64'd130_000)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (passed),
+      .failed     (failed),
+      .case_failed(1'b0)
+  );
 
 endmodule
