@@ -19,6 +19,8 @@ FORMAL_PROOFS := \
 	ct_idle_rd:ct:ct:idle_rd \
 	ct_idle_cs:ct:ct:idle_cs \
 	seq_queue:seq:seq:queue \
+	seq_records:seq:seq:records \
+	seq_interlock:seq:seq:interlock \
 	axi_route:axi:axi:route \
 	axi_order:axi:axi:order \
 	out_power:out:power:prove
