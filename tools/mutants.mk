@@ -12,6 +12,15 @@ mutants: $(MUTANT_VERDICTS)
 	@if [ -z "$(MUTANT_IDS)" ]; then echo "mutants: no unit has joined the table yet"; exit 1; fi
 	python3 tools/mutants.py report $(MUTANT_UNITS) --dir $(MUTANT_DIR)
 
+# In a whole run the rows of one unit run one after another, so that each
+# finds the elaboration and the objects of the one before it. The units
+# still run in parallel. A row asked for alone runs alone.
+mutant_chain = $(foreach n,$(wordlist 2,$(words $(1)),$(shell seq $(words $(1)))), \
+	$(eval $(MUTANT_DIR)/$(word $(n),$(1)).verdict: | $(MUTANT_DIR)/$(word $(shell expr $(n) - 1),$(1)).verdict))
+ifneq ($(filter mutants ci ci-checks,$(MAKECMDGOALS)),)
+$(foreach unit,$(MUTANT_UNITS),$(call mutant_chain,$(shell python3 tools/mutants.py list $(unit))))
+endif
+
 $(MUTANT_IDS:%=mutant-%): mutant-%: $(MUTANT_DIR)/%.verdict
 	@cat $<
 

@@ -2,6 +2,7 @@
 """Draw and run the planted-bug table (deliberate test bugs) of dv/mutants/mutants.tsv."""
 import argparse
 import glob
+import hashlib
 import json
 import os
 import re
@@ -208,8 +209,27 @@ def since(unit, base):
     draw_pair(rows, unit, pool, f"added since {base}")
 
 
-def elaborated_lines(copy, variant, path):
-    """Lines of one file that the named testbench build elaborates, generate branches resolved."""
+def tree_key(copy):
+    """Digest of the sources and make files of a copy, which decide what a build elaborates."""
+    digest = hashlib.sha256()
+    paths = [os.path.join(copy, "Makefile")]
+    for top in ("rtl", "dv", "tools"):
+        paths += sorted(glob.glob(os.path.join(copy, top, "**", "*"), recursive=True))
+    for path in paths:
+        if os.path.isfile(path):
+            digest.update(os.path.relpath(path, copy).encode() + b"\0")
+            digest.update(open(path, "rb").read())
+    return digest.hexdigest()
+
+
+def elaborated_files(copy, variant):
+    """Lines of every file that the named testbench build elaborates, generate branches resolved."""
+    # Every row of a unit elaborates the same unchanged tree, so the result is
+    # kept under the digest of that tree's content
+    cache = os.path.join(os.path.dirname(copy), "elab", f"{variant}-{tree_key(copy)}.json")
+    if os.path.exists(cache):
+        return {name: set(lines) for name, lines in json.load(open(cache)).items()}
+
     elab_dir = os.path.join(copy, "elab", variant)
     settings = [f"BUILD_DIR={elab_dir}", f"VFLAGS_SIM={ELAB_FLAGS}", "COVERAGE=0"]
     with open(os.path.join(copy, "elab.log"), "a") as out:
@@ -217,16 +237,29 @@ def elaborated_lines(copy, variant, path):
                                      stdout=out, stderr=out)
     if elaboration.returncode != 0:
         return None
-    lines = set()
+    found = {}
+    top = os.path.realpath(copy)
     for meta_path in glob.glob(os.path.join(elab_dir, "**", "*.tree.meta.json"), recursive=True):
         files = json.load(open(meta_path))["files"]
-        codes = {code for code, entry in files.items()
-                 if os.path.realpath(entry["realpath"]) == os.path.realpath(os.path.join(copy, path))}
+        names = {code: os.path.relpath(os.path.realpath(entry["realpath"]), top)
+                 for code, entry in files.items() if entry["realpath"].startswith("/")}
         tree = open(meta_path.replace(".tree.meta.json", ".tree.json")).read()
         for match in re.finditer(r'"loc":"(\w+),(\d+):', tree):
-            if match.group(1) in codes:
-                lines.add(int(match.group(2)))
-    return lines
+            if match.group(1) in names:
+                found.setdefault(names[match.group(1)], set()).add(int(match.group(2)))
+    os.makedirs(os.path.dirname(cache), exist_ok=True)
+    with open(cache + ".tmp", "w") as out:
+        json.dump({name: sorted(lines) for name, lines in found.items()}, out)
+    os.replace(cache + ".tmp", cache)
+    return found
+
+
+def elaborated_lines(copy, variant, path):
+    """Lines of one file that the named testbench build elaborates."""
+    files = elaborated_files(copy, variant)
+    if files is None:
+        return None
+    return files.get(os.path.normpath(path), set())
 
 
 def pick_variant(copy, ident, unit, path, number):
