@@ -22,6 +22,25 @@ need() {
   fi
 }
 
+# Every repair_timing call reports its hold buffers. A run whose clock tree
+# step left no log has no count at all.
+hold_buffers() {
+  [ -f "$logs/4_1_cts.log" ] || return
+  cat "$logs"/*.log | grep -o 'Inserted [0-9]* hold buffers' | awk '{n += $2} END {print n + 0}'
+}
+
+# Synthesis run earlier by make pnr-synth counts as well
+wall_time() {
+  [ -f "$PNR_DIR/wall_seconds" ] || return
+  cat "$PNR_DIR/wall_seconds" "$PNR_DIR/synth_seconds" 2>/dev/null | awk '{s += $1} END {print s}'
+}
+
+# Largest resident set of any step
+peak_memory() {
+  grep -ho 'Peak memory: [0-9]*KB' "$logs"/*.log 2>/dev/null \
+    | awk '{kb = $3 + 0; if (kb > m) m = kb} END {if (m) printf "%d\n", m / 1024}'
+}
+
 finish=$logs/6_report.json
 route=$logs/5_2_route.json
 signoff=$logs/7_signoff.log
@@ -29,7 +48,9 @@ signoff=$logs/7_signoff.log
 need "cells" "$(metric finish__design__instance__count__stdcell "$finish")" "> 0"
 need "macros" "$(metric finish__design__instance__count__macros "$finish")" ">= 0"
 need "area (um2)" "$(metric finish__design__instance__area "$finish")" "> 0"
-need "wall time (s)" "$(cat "$PNR_DIR/wall_seconds" 2>/dev/null)" "> 0"
+need "hold buffers" "$(hold_buffers)" ">= 0"
+need "wall time (s)" "$(wall_time)" "> 0"
+need "peak memory (MB)" "$(peak_memory)" "> 0"
 need "router DRC violations" "$(metric detailedroute__route__drc_errors "$route")" "== 0"
 need "unrouted nets" "$(awk '/^signoff .* unrouted /{print $4}' "$signoff" 2>/dev/null)" "== 0"
 for corner in WC BC; do

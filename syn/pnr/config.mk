@@ -3,12 +3,16 @@ PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 PNR_UNIT ?= csr
 
 export PLATFORM = asap7
-export DESIGN_NAME = lip_$(PNR_UNIT)_pnr
+
+# A unit may reuse the wrapper of another with other parameters
+PNR_WRAP_ingest_cs_chan = ingest_chan
+PNR_WRAPPER := $(or $(PNR_WRAP_$(PNR_UNIT)),$(PNR_UNIT))
+export DESIGN_NAME = lip_$(PNR_WRAPPER)_pnr
 export DESIGN_NICKNAME = lip_$(PNR_UNIT)
 
-# A part of a unit (fft_stage, rcmc_lane, phgen_geo, out_power) is read from
-# the file list of its unit
-PNR_GROUP := $(firstword $(subst _, ,$(PNR_UNIT)))
+# A part of a unit (fft_stage, rcmc_mul, phgen_geo, out_power and so on) is
+# read from the file list of its unit
+PNR_GROUP := $(firstword $(subst _, ,$(PNR_WRAPPER)))
 
 # Sources
 # The guard on $(1) is needed because the flow expands every variable once.
@@ -16,7 +20,7 @@ pnr_flist = $(if $(1),$(foreach entry,$(shell sed -e 's/^-f /-f:/' $(PNR_ROOT)/$
 PNR_SOURCES := rtl/lip_pkg.sv $(call pnr_flist,rtl/tables/files.f) \
 	$(patsubst $(PNR_ROOT)/%,%,$(sort $(wildcard $(PNR_ROOT)/rtl/if/*.sv))) \
 	$(call pnr_flist,rtl/common/files.f) $(call pnr_flist,rtl/$(PNR_GROUP)/files.f) \
-	syn/pnr/wrap/lip_$(PNR_UNIT)_pnr.sv
+	syn/pnr/wrap/lip_$(PNR_WRAPPER)_pnr.sv
 export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(filter-out %_chk.sv %_bind.sv,$(PNR_SOURCES)))
 export VERILOG_DEFINES = -D LIP_ASAP7
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
@@ -28,10 +32,19 @@ PNR_LOG2_N_axi = 14
 PNR_LOG2_N_route = 14
 PNR_LOG2_N ?= $(or $(PNR_LOG2_N_$(PNR_UNIT)),10)
 
+# Parts without a size parameter
+PNR_UNSIZED = axi route rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo spmul_lane
+
 # The FFT stage is the largest one with a twiddle multiply at that size
 PNR_PARAMS_fft_stage = M $(shell echo $$(($(PNR_LOG2_N) - 2)))
-ifneq ($(filter-out axi route rcmc_lane phgen_geo,$(PNR_UNIT)),)
-export VERILOG_TOP_PARAMS = LOG2_N $(PNR_LOG2_N) $(PNR_PARAMS_$(PNR_UNIT))
+PNR_PARAMS_ingest_cs_chan = BUILD 1
+
+# Four of the eight tap multipliers, about 35,000 cells. The other four are
+# the same instances.
+PNR_PARAMS_rcmc_mul = TAPS 4
+PNR_TOP_PARAMS = $(if $(filter $(PNR_UNSIZED),$(PNR_UNIT)),,LOG2_N $(PNR_LOG2_N)) $(PNR_PARAMS_$(PNR_UNIT))
+ifneq ($(strip $(PNR_TOP_PARAMS)),)
+export VERILOG_TOP_PARAMS = $(PNR_TOP_PARAMS)
 endif
 
 # Synthesis
@@ -52,11 +65,6 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
-
-# Timing repair may insert hold buffers up to this share of the instances
-export PNR_MAX_BUFFER_PERCENT ?= 60
-export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/repair_cap.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair_cap.tcl
 
 # Corners, setup at WC and both checks at WC and BC
 export CORNER = WC

@@ -27,7 +27,9 @@ pnr-clean:
 # The flow's synthesis step alone, for the cell count of a unit or part
 pnr-synth:
 	@mkdir -p $(PNR_DIR)
-	@$(PNR_FLOW) synth > $(PNR_DIR)/synth.log 2>&1 || { tail -30 $(PNR_DIR)/synth.log; echo "pnr $(PNR_UNIT): synthesis failed"; exit 1; }
+	@start=$$(date +%s); \
+	$(PNR_FLOW) synth > $(PNR_DIR)/synth.log 2>&1 || { tail -30 $(PNR_DIR)/synth.log; echo "pnr $(PNR_UNIT): synthesis failed"; exit 1; }; \
+	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/synth_seconds
 	@stat=$(PNR_DIR)/reports/asap7/lip_$(PNR_UNIT)/base/synth_stat.txt; \
 	cells=$$(awk '/ cells$$/ {print $$1; exit}' $$stat 2>/dev/null); \
 	test -n "$$cells" || { echo "pnr $(PNR_UNIT): no cell count in $$stat"; exit 1; }; \
@@ -37,13 +39,17 @@ pnr-synth:
 # flow's own file list and parameters
 PNR_WRAPPED = $(patsubst syn/pnr/wrap/lip_%_pnr.sv,%,$(wildcard syn/pnr/wrap/lip_*_pnr.sv))
 
+# Units that reuse another wrapper with other parameters
+PNR_WRAPPED += ingest_cs_chan
+
 pnr-elab:
 	@failed=0; for unit in $(PNR_WRAPPED); do \
 		vars=$$($(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk \
-			PNR_UNIT=$$unit WORK_HOME=$(BUILD_DIR)/pnr/$$unit print-VERILOG_FILES print-VERILOG_TOP_PARAMS); \
+			PNR_UNIT=$$unit WORK_HOME=$(BUILD_DIR)/pnr/$$unit print-VERILOG_FILES print-VERILOG_TOP_PARAMS print-DESIGN_NAME); \
 		files=$$(echo "$$vars" | sed -n 's/^VERILOG_FILES: //p'); \
 		params=$$(echo "$$vars" | sed -n 's/^VERILOG_TOP_PARAMS: //p' | awk '{for (i = 1; i < NF; i += 2) printf "-G %s=%s ", $$i, $$(i + 1)}'); \
-		if slang -D LIP_ASAP7 --top lip_$${unit}_pnr $$params $$files -f rtl/common/macro_models/files.f --quiet; then \
+		top=$$(echo "$$vars" | sed -n 's/^DESIGN_NAME: //p'); \
+		if slang -D LIP_ASAP7 --top $$top $$params $$files -f rtl/common/macro_models/files.f --quiet; then \
 			echo "pnr-elab $$unit: elaborated $$params"; \
 		else \
 			echo "pnr-elab $$unit: FAILED"; failed=1; \
@@ -65,44 +71,131 @@ gls-%:
 	@grep -q "gls: [0-9]* passed, 0 failed" $(BUILD_DIR)/gls-$*/sim.log
 
 # Gate-level runs of the whole RD block, synthesized by make synth-rd at the
-# smallest size that runs a legal job (256 x 256). The largest datapath units
+# smallest size at which the preload test submits a legal job (512 x 512, as
+# its 160-sample chirp must fit in half a line). The largest datapath units
 # stay at RTL, because the whole netlist does not fit in memory in either
-# simulator.
-GLS_LOG2_N ?= 8
+# simulator, and only the other units are synthesized for these runs.
+GLS_LOG2_N ?= 9
+GLS_RD_UNITS = axi csr seq ingest ct route fft0 fft1 spmul phgen rcmc out dce
 GLS_RTL_UNITS ?= fft0 fft1 rcmc phgen out
+GLS_GATE_UNITS = $(filter-out $(GLS_RTL_UNITS),$(GLS_RD_UNITS))
 GLS_SYNTH_DIR = $(BUILD_DIR)/synth/rd-log2n$(GLS_LOG2_N)
 GLS_MACROS = $(wildcard rtl/common/macro_models/fake*.sv)
-GLS_TOP_DIR = $(BUILD_DIR)/gls-top
+GLS_TOP_DIR = $(BUILD_DIR)/gls-top-log2n$(GLS_LOG2_N)
 GLS_TB_BIN = $(GLS_TOP_DIR)/Vtb_top
+GLS_JOBS ?= 3
 
 .PHONY: gls-top-reset gls-top-chain
 
-$(GLS_SYNTH_DIR)/summary.txt: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f)
-	$(MAKE) --no-print-directory synth-rd SYNTH_LOG2_N=$(GLS_LOG2_N) SYNTH_JOBS=2
-
-$(GLS_TOP_DIR)/gates_flat.v: $(GLS_SYNTH_DIR)/summary.txt syn/pnr/gls/split.tcl
+# Every gate unit's netlist must come from the elaboration that split.tcl
+# reads. The stamp holds the unit keys and is rewritten only when they
+# change, so the netlists are split and compiled again only then.
+$(GLS_TOP_DIR)/netlists.stamp: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f syn/synth/*)
+	$(MAKE) --no-print-directory synth-rd SYNTH_LOG2_N=$(GLS_LOG2_N) SYNTH_JOBS=$(GLS_JOBS) \
+		SYNTH_UNITS="$(GLS_GATE_UNITS)" SYNTH_REUSE=1 SYNTH_TIMING=0
+	@for unit in $$(grep -vxF $(addprefix -e ,$(GLS_RTL_UNITS)) $(GLS_SYNTH_DIR)/units.txt); do \
+		cmp -s $(GLS_SYNTH_DIR)/unit_$$unit.key $(GLS_SYNTH_DIR)/unit_$$unit.v.key \
+			|| { echo "gls: unit $$unit has no netlist from the current elaboration"; exit 1; }; \
+	done
 	@mkdir -p $(GLS_TOP_DIR)
+	@cat $(GLS_SYNTH_DIR)/unit_*.key $(GLS_SYNTH_DIR)/lip_top.v | sha256sum > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(GLS_TOP_DIR)/gates_flat.v: $(GLS_TOP_DIR)/netlists.stamp syn/pnr/gls/split.tcl
 	GLS_SYNTH_DIR=$(GLS_SYNTH_DIR) GLS_DIR=$(GLS_TOP_DIR) GLS_RTL_UNITS="$(GLS_RTL_UNITS)" \
 		GLS_MACROS="$(GLS_MACROS)" GLS_CELL_LIBS="$(SYNTH_LIBS)" \
-		yosys -q -l $(GLS_TOP_DIR)/split.log -c syn/pnr/gls/split.tcl
+		/usr/bin/time -f "gls: split took %e s, %M kB" yosys -q -l $(GLS_TOP_DIR)/split.log -c syn/pnr/gls/split.tcl
 
 # Started from X in Icarus, with the memory and digitizers idle
 gls-top-reset: $(GLS_TOP_DIR)/gates_flat.v
-	iverilog -g2012 -DGLS_LOG2_N=$(GLS_LOG2_N) -o $(GLS_TOP_DIR)/reset.vvp -s lip_top_gls_tb $(GLS_CELLS) \
+	/usr/bin/time -a -o /dev/stdout -f "gls-top-reset: Icarus took %e s, %M kB" iverilog -g2012 -DGLS_LOG2_N=$(GLS_LOG2_N) -o $(GLS_TOP_DIR)/reset.vvp -s lip_top_gls_tb $(GLS_CELLS) \
 		$(GLS_MACROS) $(GLS_TOP_DIR)/rtl_units.v $$(cat $(GLS_TOP_DIR)/gate_files.txt) \
 		syn/pnr/gls/lip_top_gls_tb.sv 2> $(GLS_TOP_DIR)/iverilog.log \
 		|| { cat $(GLS_TOP_DIR)/iverilog.log; exit 1; }
-	vvp -n $(GLS_TOP_DIR)/reset.vvp | tee $(GLS_TOP_DIR)/reset.log
+	/usr/bin/time -f "gls-top-reset: simulation took %e s, %M kB" vvp -n $(GLS_TOP_DIR)/reset.vvp 2>&1 \
+		| tee $(GLS_TOP_DIR)/reset.log
 	@grep -q "lip_top gls: [1-9][0-9]* passed, 0 failed" $(GLS_TOP_DIR)/reset.log
 
 # The top-level testbench on the netlist. The netlist's lip_top has no
 # parameters left, so the testbench's BUILD override is let through. The
-# C++ is built at -O0 to keep the compile of the gate netlist short.
-$(GLS_TB_BIN): $(GLS_TOP_DIR)/gates_flat.v $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB)
-	$(VERILATOR) $(VFLAGS_SIM) -CFLAGS -O0 -Wno-PINNOTFOUND --timescale 1ns/1ps --top-module tb_top -GBuild=0 \
+# C++ is built at -O0 to keep the compile of the gate netlist short, and in
+# a make of its own after Verilator has exited, because Verilator holds
+# about 3.9 GB while --build compiles.
+GLS_TB_VFLAGS = $(filter-out --binary,$(VFLAGS_SIM)) --main --exe --timing -CFLAGS -O0
+
+$(GLS_TOP_DIR)/obj/Vtb_top.mk: $(GLS_TOP_DIR)/gates_flat.v syn/pnr/gls/lip_top_gls_probes.sv $(TB_SV) $(wildcard dv/top/*.svh) $(TB_LIB)
+	/usr/bin/time -f "gls-top-chain: Verilator took %e s, %M kB" \
+		$(VERILATOR) $(GLS_TB_VFLAGS) -Wno-PINNOTFOUND --timescale 1ns/1ps --top-module tb_top -GBuild=0 \
 		-Mdir $(GLS_TOP_DIR)/obj -o $(GLS_TB_BIN) -Idv/top $(GLS_MACROS) $(GLS_TOP_DIR)/rtl_units.v \
-		$(GLS_TOP_DIR)/gates_flat.v $(TB_SV) $(TB_LIB) -LDFLAGS -lm
+		$(GLS_TOP_DIR)/gates_flat.v syn/pnr/gls/lip_top_gls_probes.sv $(TB_SV) $(TB_LIB) -LDFLAGS -lm
+
+$(GLS_TB_BIN): $(GLS_TOP_DIR)/obj/Vtb_top.mk
+	/usr/bin/time -f "gls-top-chain: C++ build took %e s, %M kB" \
+		$(MAKE) --no-print-directory -C $(GLS_TOP_DIR)/obj -f Vtb_top.mk -j $(GLS_JOBS) > $(GLS_TOP_DIR)/cxx.log
 
 gls-top-chain: $(GLS_TB_BIN)
 	cd $(GLS_TOP_DIR) && set -o pipefail && \
-		$(GLS_TB_BIN) $(SIM_ARGS) +verilator+seed+14 +test=preload +seed=14 +size=$(GLS_LOG2_N) | tee chain.log
+		/usr/bin/time -f "gls-top-chain: simulation took %e s, %M kB" \
+		$(GLS_TB_BIN) $(SIM_ARGS) +verilator+seed+14 +test=preload +seed=14 +size=$(GLS_LOG2_N) 2>&1 | tee chain.log
+	@grep -q "^preload: [1-9][0-9]* passed, 0 failed" $(GLS_TOP_DIR)/chain.log
+
+# Unit tests of the datapath units that gls-top-chain keeps at RTL, each on
+# its own netlist from make synth-rd at the size its testbench runs. The
+# unit's RTL is left out of the build and a thin module of the same name
+# (syn/pnr/gls/lip_<unit>_gls.sv) connects the testbench's interfaces to the
+# netlist ports. Checkers and binds are left out as well.
+GLS_UNITS = fft rcmc phgen out
+GLS_UNIT_LOG2_N_fft = 12
+GLS_UNIT_LOG2_N_out = 12
+GLS_UNIT_LOG2_N_rcmc = 14
+GLS_UNIT_LOG2_N_phgen = 14
+GLS_UNIT_INSTANCE = $(if $(filter fft,$*),fft0,$*)
+GLS_UNIT_SYNTH_DIR = $(BUILD_DIR)/synth/rd-log2n$(GLS_UNIT_LOG2_N_$*)
+GLS_UNIT_OPT ?= -O0
+GLS_UNIT_NAME_fft = lip_fft
+GLS_UNIT_NAME_rcmc = rcmc
+GLS_UNIT_NAME_phgen = phgen
+GLS_UNIT_NAME_out = tb_out
+
+GLS_UNIT_TB_fft = --top-module tb_fft -GLOG2_N=$(GLS_UNIT_LOG2_N_fft) rtl/lip_pkg.sv -f rtl/tables/files.f \
+	rtl/if/lip_stream_if.sv rtl/fft/lip_fft_pkg.sv dv/unit/fft/tb_fft.sv $(BUILD_DIR)/unit-fft/libfftref.a
+GLS_UNIT_TB_rcmc = --top-module tb_rcmc -CFLAGS -I$(ROOT)/dv/model rtl/lip_pkg.sv rtl/tables/lip_interp_pkg.sv \
+	rtl/if/lip_stream_if.sv rtl/if/lip_pass_if.sv rtl/if/lip_shift_if.sv rtl/if/lip_evt_if.sv \
+	dv/unit/rcmc/tb_rcmc.sv $(ROOT)/dv/unit/rcmc/rcmc_ref.c $(ROOT)/dv/model/lip_fp.c
+GLS_UNIT_TB_phgen = --top-module tb_phgen -CFLAGS -I$(ROOT)/dv/model +incdir+dv/unit/phgen rtl/lip_pkg.sv \
+	rtl/tables/lip_sincos_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_phasor_if.sv rtl/if/lip_shift_if.sv \
+	rtl/if/lip_pass_if.sv rtl/phgen/lip_phgen_cs_pkg.sv dv/unit/phgen/tb_phgen.sv \
+	$(ROOT)/dv/unit/phgen/phgen_ref.c $(ROOT)/dv/unit/phgen/phgen_cs_ref.c $(ROOT)/dv/model/lip_fp.c
+GLS_UNIT_TB_out = --top-module tb_out --timescale 1ns/1ps rtl/lip_pkg.sv rtl/if/*.sv \
+	dv/unit/ingest/tb_axi_wr_mem.sv dv/unit/out/tb_out.sv $(ROOT)/dv/unit/out/out_ref.c
+
+.PHONY: $(addprefix gls-unit-,$(GLS_UNITS))
+.PRECIOUS: $(BUILD_DIR)/gls-unit-%/gates.v $(BUILD_DIR)/gls-unit-%/obj/Vtb.mk $(BUILD_DIR)/gls-unit-%/Vtb
+
+$(BUILD_DIR)/gls-unit-%/gates.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f syn/synth/*) syn/pnr/gls/unit.tcl
+	$(MAKE) --no-print-directory synth-rd SYNTH_LOG2_N=$(GLS_UNIT_LOG2_N_$*) SYNTH_JOBS=1 \
+		SYNTH_UNITS=$(GLS_UNIT_INSTANCE) SYNTH_REUSE=1 SYNTH_TIMING=0
+	@cmp -s $(GLS_UNIT_SYNTH_DIR)/unit_$(GLS_UNIT_INSTANCE).key $(GLS_UNIT_SYNTH_DIR)/unit_$(GLS_UNIT_INSTANCE).v.key \
+		|| { echo "gls-unit-$*: no netlist from the current elaboration"; exit 1; }
+	@mkdir -p $(@D)
+	GLS_DIR=$(@D) GLS_UNIT=$* GLS_INSTANCE=$(GLS_UNIT_INSTANCE) \
+		GLS_NETLIST=$(GLS_UNIT_SYNTH_DIR)/unit_$(GLS_UNIT_INSTANCE).v GLS_MACROS="$(GLS_MACROS)" \
+		GLS_CELL_LIBS="$(SYNTH_LIBS)" /usr/bin/time -f "gls-unit-$*: flattening took %e s, %M kB" \
+		yosys -q -l $(@D)/unit.log -c syn/pnr/gls/unit.tcl
+
+$(BUILD_DIR)/gls-unit-%/obj/Vtb.mk: $(BUILD_DIR)/gls-unit-%/gates.v syn/pnr/gls/lip_%_gls.sv
+	/usr/bin/time -f "gls-unit-$*: Verilator took %e s, %M kB" $(VERILATOR) $(GLS_TB_VFLAGS) \
+		-CFLAGS $(GLS_UNIT_OPT) -DGLS_UNIT_LOG2_N=$(GLS_UNIT_LOG2_N_$*) -Mdir $(@D) --prefix Vtb -o ../Vtb \
+		$(GLS_MACROS) $(BUILD_DIR)/gls-unit-$*/gates.v $(GLS_UNIT_TB_$*) syn/pnr/gls/lip_$*_gls.sv \
+		> $(BUILD_DIR)/gls-unit-$*/build.log
+
+$(BUILD_DIR)/gls-unit-%/Vtb: $(BUILD_DIR)/gls-unit-%/obj/Vtb.mk
+	/usr/bin/time -f "gls-unit-$*: C++ build took %e s, %M kB" \
+		$(MAKE) --no-print-directory -C $(@D)/obj -f Vtb.mk -j $(GLS_JOBS) > $(@D)/cxx.log
+
+$(BUILD_DIR)/gls-unit-fft/obj/Vtb.mk: $(BUILD_DIR)/unit-fft/libfftref.a
+
+$(addprefix gls-unit-,$(GLS_UNITS)): gls-unit-%: $(BUILD_DIR)/gls-unit-%/Vtb
+	cd $(BUILD_DIR)/gls-unit-$* && set -o pipefail && \
+		/usr/bin/time -f "gls-unit-$*: simulation took %e s, %M kB" ./Vtb $(SIM_ARGS) 2>&1 | tee sim.log
+	@grep -q "^$(GLS_UNIT_NAME_$*): [1-9][0-9]* passed, 0 failed" $(BUILD_DIR)/gls-unit-$*/sim.log

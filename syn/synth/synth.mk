@@ -4,6 +4,13 @@
 SYNTH_LOG2_N ?= 14
 SYNTH_BUILDS ?= rd cs
 SYNTH_JOBS ?= 4
+# SYNTH_UNITS names the units to synthesize again, all if empty. Every other
+# unit keeps its netlist only if its elaboration has not changed. With
+# SYNTH_REUSE=1 a named unit whose netlist is current is skipped, and
+# SYNTH_TIMING=0 stops after synthesis.
+SYNTH_UNITS ?=
+SYNTH_TIMING ?= 1
+SYNTH_REUSE ?= 0
 SYNTH_ASAP7 = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(SYNTH_ASAP7)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
@@ -17,4 +24,5 @@ synth: $(addprefix synth-,$(SYNTH_BUILDS))
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	ROOT=$(ROOT) SYNTH_DIR=$(BUILD_DIR)/synth/$*-log2n$(SYNTH_LOG2_N) SYNTH_BUILD=$* \
 		SYNTH_LOG2_N=$(SYNTH_LOG2_N) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_PERIOD=3000 \
+		SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_TIMING=$(SYNTH_TIMING) SYNTH_REUSE=$(SYNTH_REUSE) \
 		SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" bash syn/synth/run.sh

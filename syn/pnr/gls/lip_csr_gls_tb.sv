@@ -20,7 +20,8 @@ module lip_csr_gls_tb;
   logic apb_pslverr;
 
   logic job_submit;
-  job_prm_t job_stage;
+  job_stage_t job_stage;
+  prm_row_t job_copy_data;
   logic job_update;
   slot_t job_update_slot;
   logic [1:0] job_abort;
@@ -61,6 +62,9 @@ module lip_csr_gls_tb;
       .job_release_wr   (job_release_wr),
       .job_release_val  (job_release_val),
       .job_rec_pop      (job_rec_pop),
+      .job_copy_row     ('0),
+      .job_copy_data    (job_copy_data),
+      .job_copy_busy    (1'b0),
       .job_submit_done  (1'b0),
       .job_submit_ok    (1'b0),
       .job_submit_reason(RSN_OK),
@@ -77,7 +81,7 @@ module lip_csr_gls_tb;
       .job_held         (1'b0),
       .job_rec_valid    (1'b0),
       .job_rec          ('0),
-      .job_rec_count    (4'd0),
+      .job_rec_count    ('0),
       .job_done         (1'b0),
       .job_error        (1'b0),
       .job_hold_event   (1'b0),

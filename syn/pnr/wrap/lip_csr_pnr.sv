@@ -22,7 +22,7 @@ module lip_csr_pnr
 
     // Job requests
     output logic                 job_submit,
-    output job_prm_t             job_stage,
+    output job_stage_t           job_stage,
     output logic                 job_update,
     output slot_t                job_update_slot,
     output logic     [1:0]       job_abort,
@@ -31,6 +31,11 @@ module lip_csr_pnr
     output logic     [1:0]       job_release_wr,
     output logic     [1:0][31:0] job_release_val,
     output logic                 job_rec_pop,
+
+    // Staging rows for the slot copy
+    input  prm_row_idx_t job_copy_row,
+    output prm_row_t     job_copy_data,
+    input  logic         job_copy_busy,
 
     // Job results and state
     input logic                    job_submit_done,
@@ -49,7 +54,7 @@ module lip_csr_pnr
     input logic                    job_held,
     input logic                    job_rec_valid,
     input job_record_t             job_rec,
-    input logic        [3:0]       job_rec_count,
+    input rec_count_t              job_rec_count,
     input logic                    job_done,
     input logic                    job_error,
     input logic                    job_hold_event,
@@ -89,6 +94,9 @@ module lip_csr_pnr
   assign job_release_wr = job.release_wr;
   assign job_release_val = job.release_val;
   assign job_rec_pop = job.rec_pop;
+  assign job.copy_row = job_copy_row;
+  assign job_copy_data = job.copy_data;
+  assign job.copy_busy = job_copy_busy;
 
   assign job.submit_done = job_submit_done;
   assign job.submit_ok = job_submit_ok;

@@ -10,7 +10,7 @@ module lip_seq_pnr
 
     // Job requests
     input logic                 job_submit,
-    input job_prm_t             job_stage,
+    input job_stage_t           job_stage,
     input logic                 job_update,
     input slot_t                job_update_slot,
     input logic     [1:0]       job_abort,
@@ -19,6 +19,11 @@ module lip_seq_pnr
     input logic     [1:0]       job_release_wr,
     input logic     [1:0][31:0] job_release_val,
     input logic                 job_rec_pop,
+
+    // Staging rows for the slot copy
+    output prm_row_idx_t job_copy_row,
+    input  prm_row_t     job_copy_data,
+    output logic         job_copy_busy,
 
     // Job results and state
     output logic                    job_submit_done,
@@ -37,7 +42,7 @@ module lip_seq_pnr
     output logic                    job_held,
     output logic                    job_rec_valid,
     output job_record_t             job_rec,
-    output logic        [3:0]       job_rec_count,
+    output rec_count_t              job_rec_count,
     output logic                    job_done,
     output logic                    job_error,
     output logic                    job_hold_event,
@@ -77,6 +82,9 @@ module lip_seq_pnr
   assign job.release_wr = job_release_wr;
   assign job.release_val = job_release_val;
   assign job.rec_pop = job_rec_pop;
+  assign job_copy_row = job.copy_row;
+  assign job.copy_data = job_copy_data;
+  assign job_copy_busy = job.copy_busy;
 
   assign job_submit_done = job.submit_done;
   assign job_submit_ok = job.submit_ok;

@@ -1,0 +1,68 @@
+// One S2 multiply lane of the CS lip_spmul, with its window multiply
+module lip_spmul_lane_pnr
+  import lip_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    // Samples
+    input logic in_valid,
+    output logic in_ready,
+    input cplx_t in_data,
+    input logic in_last,
+    input logic in_eop,
+    input tag_t in_tag,
+
+    // Phasors
+    input logic phasor_valid,
+    output logic phasor_ready,
+    input cplx_t phasor,
+    input index_t phasor_win_idx,
+    input logic phasor_last,
+    input tag_t phasor_tag,
+
+    // Window store
+    output logic window_read,
+    output index_t window_addr,
+    input fp32_t window_value,
+
+    // Products
+    output logic out_valid,
+    input logic out_ready,
+    output cplx_t out_data,
+    output logic out_last,
+    output logic out_eop,
+    output tag_t out_tag
+);
+
+  lip_spmul_lane #(
+      .WINDOW(1'b1)
+  ) u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .in_valid(in_valid),
+      .in_ready(in_ready),
+      .in_data(in_data),
+      .in_last(in_last),
+      .in_eop(in_eop),
+      .in_tag(in_tag),
+      .phasor_valid(phasor_valid),
+      .phasor_ready(phasor_ready),
+      .phasor(phasor),
+      .phasor_win_idx(phasor_win_idx),
+      .phasor_last(phasor_last),
+      .phasor_tag(phasor_tag),
+      .window_read(window_read),
+      .window_addr(window_addr),
+      .window_value(window_value),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data(out_data),
+      .out_last(out_last),
+      .out_eop(out_eop),
+      .out_tag(out_tag)
+  );
+
+endmodule
