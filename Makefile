@@ -29,7 +29,29 @@ endif
 
 # Unit tests run for seconds, so their C++ is built for compile time
 UNIT_OPT ?= -O0
-VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT)
+VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT) $(UNIT_CACHE_FLAGS)
+
+# Unit C++ is compiled through ccache, so that the Verilator runtime and the
+# C models are compiled once for every unit build and planted-bug copy. The
+# generated code rarely hits, because Verilator flattens the design and one
+# changed line reorders the members of the model's root class.
+# ccache must key every object on the content of its source, its headers and
+# its command line, and nothing else. So it runs with no sloppiness and
+# without its inode cache, and every build keeps its own object folder.
+# Without sloppiness ccache refuses the files that include Verilator's
+# precompiled header and compiles them uncached, which costs little because
+# those are the generated files. The copies share the cache of the make that
+# started them, with paths taken relative to its ROOT.
+UNIT_CCACHE ?= $(if $(shell command -v ccache),ccache)
+ifneq ($(UNIT_CCACHE),)
+export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_CONFIGPATH := /dev/null
+export CCACHE_SLOPPINESS :=
+export CCACHE_NOINODECACHE := 1
+export CCACHE_MAXSIZE ?= 4G
+UNIT_CACHE_FLAGS := -MAKEFLAGS OBJCACHE=$(UNIT_CCACHE)
+endif
 
 # Every simulation binary depends on this stamp, which is rewritten when the
 # build flags change. A COVERAGE=1 run then rebuilds instead of reusing plain
@@ -40,7 +62,7 @@ $(shell mkdir -p $(BUILD_DIR) && { echo '$(SIM_KEY)' | cmp -s - $(SIM_STAMP) || 
 
 # Sources that every simulation binary is rebuilt from
 UNIT_DEPS := $(SIM_STAMP) $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/*/*.sv rtl/*/*/*.f \
-	dv/model/*.c dv/model/*.h sw/*.h)
+	dv/model/*.c dv/model/*.h sw/*.h dv/unit/common/tb_watchdog.svh)
 
 UNIT_TESTS :=
 UNIT_BINS :=
@@ -72,7 +94,7 @@ elab-rd elab-cs: elab-%:
 	bash syn/elab.sh $*
 
 # Tests listed in the README's known issues run but do not fail the suite
-KNOWN_FAILING := test-top-job_end test-top-cs_job_end
+KNOWN_FAILING := test-top-cs_update_grant
 
 test: $(UNIT_TESTS) $(filter-out $(KNOWN_FAILING),$(TOP_TESTS)) known-failing
 
@@ -89,20 +111,26 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 
 # Everything CI checks. Make starts jobs in the order it meets them, but a
 # job whose prerequisites finish later joins the end of the queue, so the
-# testbenches are built by a make of their own first. The long top-level
-# runs then start ahead of the rest. The suite runs with COVERAGE=1 (see
+# testbenches are built by a make of their own first. The unit testbenches
+# are built in the same make, after them, to fill the cores that the last
+# long compiles of the top-level builds leave idle. The long top-level runs
+# then start ahead of the rest. The suite runs with COVERAGE=1 (see
 # dv/coverage/coverage.mk), so its one run also gives the coverage report,
 # which is made last from this run's data only.
 .PHONY: ci-checks
 ci:
 	@status=0; \
 	rm -f $(COV_DIR)/sim-*.dat; \
-	$(MAKE) --no-print-directory COVERAGE=1 tb tb-cs lint || status=1; \
+	$(MAKE) --no-print-directory COVERAGE=1 tb tb-cs lint unit-bins || status=1; \
 	$(MAKE) --no-print-directory COVERAGE=1 ci-checks || status=1; \
 	$(MAKE) --no-print-directory COVERAGE=1 coverage-report || status=1; \
 	exit $$status
 
 ci-checks: $(TOP_LONG_TESTS) test elab mutants $(CI_TARGETS)
+
+# Every unit testbench binary, without running it
+.PHONY: unit-bins
+unit-bins: $(UNIT_BINS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -58,10 +58,125 @@ work, drains what it owes to the memory port and clears ``busy``.
 pass when the registered ``busy`` is low in the second cycle after ``start`` or
 later. An error response must therefore reach ``lip_evt_if`` no later than the
 cycle in which the unit that issued the transfer drops ``busy``, so that it is
-charged to the right job. ``prm`` is copied from the job's queue slot at the
-clock edge that raises ``start``, and an UPDATE writes the slot at an edge too.
-An UPDATE that reaches ``lip_seq`` one cycle before ``start`` or later is
-therefore used from the following pass.
+charged to the right job. ``prm`` is the active parameter bank. It is loaded
+from the job's queue slot row by row in the gap before ``start`` (see Job
+queue and slot RAM) and stays unchanged for the whole pass.
+
+Job queue and slot RAM
+----------------------
+
+``lip_seq`` keeps eight queue slots. The fields that every slot is compared
+on in one cycle stay in flip-flops: valid, channel, tag, P0, N_p and the mode,
+the age matrix and the raw-pass-done flags. They give the head of the queue,
+the release points, the records of removed jobs and the pending last pulses
+for ``lip_ingest``. The rest of a parameter set, about 1,400 bits with the 32
+geometry words, lives in ``lip_seq_slots``, a 1R1W RAM of 256 rows of 64 bits
+behind ``lip_ram_1r1w`` (two 128 x 64 register-file macros on ASAP7, flops in
+simulation). Slot s owns rows 32s to 32s + 25. Eight sets in flip-flops used
+to be some 11,500 flops and a 1,440-bit eight-way multiplexer in front of
+``prm``.
+
+.. list-table:: Rows of a slot (``prm_row`` in ``lip_pkg``)
+   :header-rows: 1
+
+   * - Row
+     - Fields
+   * - 0
+     - TAG, CHANNEL, MODE, HOLD, P0, LOG2_NP, LOG2_NR
+   * - 1
+     - AZ_START
+   * - 2 to 17
+     - JOB_GEO0 to JOB_GEO31, two words a row
+   * - 18
+     - REPLICA, FORMAT, looks, L_sa, N_c
+   * - 19
+     - OUT_SCALE, OUT_STRIDE
+   * - 20 to 25
+     - work, output, range table, azimuth table, DCE and aux bases
+
+Row 0 carries everything the sequencer itself reads from ``prm`` (raw-pass
+wait, hold, release floor), and rows 1 to 17 are exactly what UPDATE copies,
+so an UPDATE copy never touches a field it must keep.
+
+One engine does every copy and every load, one at a time. A copy steps the
+row index ``job.copy_row``. ``lip_csr`` answers in the next cycle with that row
+of its staging bank in ``job.copy_data``, from a registered 26-way row
+multiplexer, and the engine writes it into the slot. A load reads the slot's
+rows and writes each one into ``prm`` two cycles later, with a write enable per
+row, and the pass starts with the last row. No wide multiplexer sits between
+a register and ``prm``. For a SUBMIT into an idle queue (cycle 0 is the CMD
+write's access phase) the timing is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 1
+     - ``job.submit`` reaches ``lip_seq``, checks and result
+   * - 2
+     - copy granted
+   * - 4 to 29
+     - rows 0 to 25 written
+   * - 30
+     - APB access after the CMD write completes, first load granted, job active
+   * - 31 to 56
+     - rows read
+   * - 33 to 58
+     - rows written into ``prm``
+   * - 59
+     - ``start`` of pass R or T
+
+The interlocks are few because the engine is shared. A job's first load is
+granted only once its slot's bit in ``copy_pend`` has cleared, which happens
+with the last row of its SUBMIT copy. The job becomes active with that grant,
+so ABORT after it stops the job rather than removing it from the queue. A
+copy that waits goes ahead of a load that waits, so an UPDATE that arrives
+before the grant reaches the pass, and one that arrives at or after the grant
+waits for the load and reaches the pass after. The bank never holds a mix of
+two sets, and a copy never writes a row that a load is about to read. A copy
+cannot starve loads: the next copy needs another CMD write, and that write
+only completes after the copy, while the load takes the free cycle in
+between. ``lip_csr`` holds PREADY low in the cycle after a CMD write with
+SUBMIT or UPDATE and then for as long as ``job.copy_busy`` (copy waiting or
+running) is high, so the staging bank cannot change under a copy. ABORT or
+an error response during a load raises ``load_cancel``, which stops the reads
+and drops the read data still in the RAM pipeline, and the job then ends
+through the normal stop. The interface specification gives the bounds that
+follow (at most 73 wait states, a pass start 29 to 76 cycles after the load
+is asked for).
+
+Completion records go into ``lip_seq_rec``, 16 entries written up to nine at
+a time (the ending active job first, then removed jobs in submission order).
+It has no overwrite path. SUBMIT is refused with RECORD_FULL while queued and
+active jobs plus waiting records reach 16, and that sum does not change when
+a job ends, so every accepted job has an entry waiting for it.
+
+The parameters ``SUBMIT_ROWS``, ``UPDATE_FIRST``, ``UPDATE_ROWS`` and
+``LOAD_ROWS`` of ``lip_seq`` shorten the copies and loads for the formal
+harness only. With N rows a copy takes N + 2 cycles from its grant to the
+next grant and a load N + 1, and ``start`` follows a load grant by N + 3.
+
+Cells after the flow's synthesis step (``make pnr-synth PNR_UNIT=seq`` and
+``PNR_UNIT=csr``, ASAP7, LOG2_N 14):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slots in flip-flops
+     - Slots in the RAM
+   * - ``lip_seq``
+     - 70,186
+     - 34,925
+   * - ``lip_csr``
+     - 14,452
+     - 16,401
+
+The flop version of ``lip_seq`` only passes the flow's memory check with
+``PNR_MEMORY_BITS_seq=16384`` on the command line, because its slot array
+(8 x 1,440 bits) is over the 4,096-bit limit for flops, so its count comes
+from that run. The RAM version's count excludes the two macros.
 
 Streams between units
 ---------------------

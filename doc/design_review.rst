@@ -3,9 +3,12 @@ Design review
 
 The plan was reviewed before design work by reading it against the
 requirements and working concrete cases through it. A second reading of the
-plan found three more cases (R1 to R3). Each row gives the failing case, its
-severity, the fix now in the specification, and the test or run that covers
-it. Test names are make targets. A row whose test is not built yet says so.
+plan found three more cases (R1 to R3). The later change that keeps the
+queue's parameter sets in a RAM and stops the loss of completion records was
+reviewed in the same way, which gave DR14 to DR18. Each row gives the
+failing case, its severity, the fix now in the specification, and the test
+or run that covers it. Test names are make targets. A row whose test is
+not built yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -174,3 +177,50 @@ it. Test names are make targets. A row whose test is not built yet says so.
        channel is disabled and has no queued or active job. A job whose N_r
        differs is rejected with NR_MISMATCH.
      - ``test-csr``, ``test-seq``
+   * - DR14
+     - With eight jobs queued, a SUBMIT takes the slot of the job that ends
+       in the same cycle while ABORT of both channels ends the others, so nine
+       jobs end at once. The eight-record store overwrites the oldest record
+       even when firmware reads every record at once, and that job's outcome
+       is lost.
+     - major
+     - The record store holds 16 records. SUBMIT is accepted only while the
+       jobs queued or active plus the records waiting stay within 16, and is
+       otherwise rejected with RECORD_FULL.
+     -
+   * - DR15
+     - SUBMIT into an empty queue is accepted, and in the next cycle the
+       job's first pass-start load reads the slot before the copy has written
+       it. Pass R then runs with the previous job's parameters, or after reset
+       with random addresses.
+     - critical
+     - The first load of a job is granted only after its SUBMIT copy has
+       written its last row.
+     -
+   * - DR16
+     - An UPDATE arrives while a pass-start load runs, and its copy waits for
+       the load. APB is not held, so firmware's next staging writes for
+       another job are copied into the updated job's slot.
+     - major
+     - The APB access after an accepted SUBMIT or UPDATE is held until the
+       copy has written its last row, including any wait for a load, within a
+       stated bound.
+     -
+   * - DR17
+     - ABORT of a channel lands during its job's first load. The job is
+       treated as queued, so its slot is freed and a record written, while
+       the load finishes and the job runs on a released segment and writes a
+       second record.
+     - major
+     - A job is active from the grant of its first load. ABORT of a loading
+       job cancels the load, and the job ends with no memory traffic and one
+       record.
+     -
+   * - DR18
+     - An UPDATE accepted during a pass-start load waits and reaches only the
+       pass after, while a model that applies it at the next pass start
+       disagrees.
+     - minor
+     - The cut-off is the cycle a load is granted. The specification states
+       it and the model follows it.
+     -

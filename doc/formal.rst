@@ -6,8 +6,9 @@ miss: that the corner turn writes every block exactly once per pass and never
 reads a block while its write is open, that the FIFO and the skid buffer
 never lose, repeat or reorder an entry, and that the range-look accumulator
 of ``lip_out`` is never read while a write to the same word is on its way.
-The job queue of ``lip_seq`` and the routing and ordering of ``lip_axi`` are
-checked too. Each proof runs on a small harness in ``dv/formal`` that drives
+The job queue of ``lip_seq`` is proved to lose no completion record and to
+keep its slot copies and pass-start loads apart, and the routing and
+ordering of ``lip_axi`` are checked too. Each proof runs on a small harness in ``dv/formal`` that drives
 the unit from free inputs and checks immediate assertions, because SymbiYosys
 takes only those. The same properties are written again as concurrent
 assertions in the bound checkers (``lip_ct_chk``, ``lip_fifo_chk``,
@@ -89,9 +90,17 @@ cores. The ten corner-turn proofs took 493 s of CPU time in all.
      - unbounded
      - 8 s
    * - ``seq_queue``
-     - ``lip_seq`` RD build, 8 slots, 256 by 256
-     - bounded, depth 12
-     - 78 s
+     - ``lip_seq`` RD build, 8 slots, 256 by 256, two slot rows
+     - bounded, depth 16
+     - 51 s
+   * - ``seq_records``
+     - ``lip_seq`` RD build, 8 slots, 16 records, two slot rows
+     - unbounded
+     - 28 s
+   * - ``seq_interlock``
+     - ``lip_seq`` RD build, 8 slots, two slot rows
+     - unbounded
+     - 96 s
    * - ``axi_route``
      - ``lip_axi``, queues and trackers of 2 bursts
      - unbounded
@@ -107,10 +116,14 @@ cores. The ten corner-turn proofs took 493 s of CPU time in all.
 
 The queue proofs use PDR (``abc pdr``), the bounded corner-turn proofs
 ``abc bmc3``, and the two idle proofs k-induction with yices. ``axi_route``
-uses PDR, and ``seq_queue`` and ``axi_order`` use ``smtbmc bitwuzla``. The
-last three were measured one at a time, each with its own result target
-(``build/formal/<proof>.result``), while the machine ran at a load average of
-about 28. Together they took 164 s of CPU time and 11 minutes of wall time.
+uses PDR, and ``axi_order`` uses ``smtbmc bitwuzla``. The three job queue
+proofs use ``abc bmc3`` (``seq_queue``), k-induction with yices
+(``seq_records``) and PDR (``seq_interlock``). They were measured with their
+own result targets (``make build/formal/seq_queue.result`` and so on) at a
+load average near 33, beside the planted-fault runs. ``axi_route``
+and ``axi_order`` were measured one at a time, each with its own result
+target (``build/formal/<proof>.result``), while the machine ran at a load
+average of about 28.
 ``out_power`` is proved by k-induction (``smtbmc yices``, depth 60) and was
 measured alone, with ``make build/formal/out_power.result``, at a load average
 near 25.
@@ -332,32 +345,90 @@ Job queue
 
 The sequencer harness runs ``lip_seq`` with all eight queue slots and both
 channels, so a full queue can hold jobs of either channel in any mix. Jobs
-are 256 by 256 samples (``LOG2_N`` = 8). Firmware requests (SUBMIT, UPDATE,
-ABORT of either channel, RESUME, STEP and release writes), unit ``busy``,
-ingest progress and the error and status events are free in every cycle,
-within the rules the interface gives them:
+are 256 by 256 samples (``LOG2_N`` = 8). The slot RAM runs at a small size:
+a SUBMIT copy writes two rows (the row with the fields that steer the queue
+and the row with AZ_START), an UPDATE copy writes the AZ_START row, and a
+load reads the two rows back (``SUBMIT_ROWS`` = 2, ``UPDATE_ROWS`` = 1,
+``LOAD_ROWS`` = 2). A copy then ends 3 cycles after its grant and a pass
+starts 5 cycles after its load grant, where the product takes 27 and 29. The
+other rows only carry fields that the harness holds constant and that
+``lip_seq`` never reads.
+
+Firmware requests (SUBMIT, UPDATE, ABORT of either channel, RESUME, STEP,
+release writes and DONE_POP), unit ``busy``, ingest progress and the error
+and status events are free in every cycle, within the rules the interface
+gives them:
 
 - a unit raises ``busy`` only in the cycle after ``start``;
-- the staging bank does not change in the cycle before a SUBMIT;
-- completion records are read as soon as they are shown.
+- every request is an APB access, so no request follows another in the next
+  cycle, and none comes while the access after an accepted SUBMIT or UPDATE
+  is held (``copy_busy`` high in the cycle before);
+- the staging bank does not change in the cycle before a SUBMIT, and the
+  copy reads it as the staging rows of ``lip_csr`` do, one cycle after the
+  row index.
 
-Only the staging fields that steer the queue are free: channel, mode, hold,
-P0, AZ_START and a 2-bit tag. The others hold one valid job, because they
-only decide whether SUBMIT accepts, and RELEASED and QUEUE_FULL still reject.
-P0 is kept below 16, and release values and ingest counts below 512, which
-keeps RELEASED rejections and the raw-pass wait reachable. The modular
-compares at larger counts are left to the unit test.
+Records are read whenever firmware chooses, so they can pile up to the full
+store. Only the staging fields that steer the queue are free: channel, mode,
+hold, P0, AZ_START and a 2-bit tag. The others hold one valid job, because
+they only decide whether SUBMIT accepts, and RELEASED, QUEUE_FULL and
+RECORD_FULL still reject. P0 is kept below 16, and release values and
+ingest counts below 512, which keeps RELEASED rejections and the raw-pass
+wait reachable. The modular compares at larger counts are left to the unit
+test.
 
-Two jobs are watched, the one with tag 1 and a later one with tag 2. Every
-other job carries tag 0 or 3. The design never reads a tag, so this loses
-nothing. The harness asserts:
+One harness serves three proofs, each with its own group of properties
+(``SEQ_CHECKS``).
 
-- every job that leaves the queue adds exactly one completion record, as
-  seen from QUEUE_COUNT and DONE_COUNT;
+``seq_records`` proves, for every reachable state, that no completion record
+is ever lost or duplicated:
+
+- at most eight jobs are queued or active, at most 16 records wait, and the
+  two together never exceed 16;
+- in every cycle DONE_COUNT equals its value in the cycle before, less a
+  DONE_POP, plus the jobs that left the queue (seen from QUEUE_COUNT and the
+  accepted SUBMIT), so every job that leaves adds exactly one record and no
+  record is overwritten;
+- SUBMIT is refused when QUEUE_COUNT plus DONE_COUNT is 16 or more in its
+  request cycle, and RECORD_FULL is given only then.
+
+Since the proof covers every reachable state, it includes the case that
+used to lose a record: eight jobs queued, SUBMIT in the cycle the active job
+ends and ABORT of both channels, which ends nine jobs in one cycle. It also
+covers a full queue with eight records left unread. The proof is by
+k-induction at depth 10 (``smtbmc yices``). Two further assertions make the
+induction go through, and they are proved with the rest: the active job's
+slot stays valid until its record is written, and of two queued jobs exactly
+one is older than the other.
+
+``seq_interlock`` proves the copy and load rules of the slot RAM for every
+reachable state (PDR, ``abc pdr``):
+
+- a load is never granted for a slot whose SUBMIT copy has not written its
+  last row, nor for a slot with an UPDATE copy asked for before the grant
+  (the cut-off);
+- no row is written to the RAM while a load reads, every RAM read belongs to
+  the running load and reads its own slot, and every RAM write belongs to
+  the running copy and writes its slot;
+- a copy ends exactly at its last row (3 cycles after its grant for SUBMIT,
+  2 for UPDATE at this size);
+- the bank takes the load's rows in order, and the pass starts exactly
+  ``LOAD_ROWS`` + 3 cycles after the load grant on the full set, unless the
+  load is cancelled.
+
+The RAM contents are cut to free values in both unbounded proofs (yosys
+``cutpoint``), which only adds behaviour, so the proofs hold for any data.
+The active bank therefore gets no data check here. ``lip_seq_chk`` compares
+the bank with the slot's rows at every pass start in simulation.
+
+``seq_queue`` is the earlier watched-job proof, bounded at 16 cycles
+(``abc bmc3``). Two jobs are watched, the one with tag 1 and a later one
+with tag 2. Every other job carries tag 0 or 3. The design never reads a
+tag, so this loses nothing. The harness asserts:
+
 - a watched job's record is read once, with its own slot and channel, and
   only after the job was accepted;
-- a watched job's passes start in program order (R, A, W, B, C, D), in its
-  own slot, and never after a stop or an ABORT of its channel;
+- a watched job's passes start in program order (R, A, W, B, C, D) and
+  never after a stop or an ABORT of its channel;
 - the second watched job starts only after the first has started, or was
   removed by ABORT or stopped by an error response, whatever their channels;
 - a record is clean only after the last pass, ABORTED only after an ABORT of
@@ -365,28 +436,40 @@ nothing. The harness asserts:
   the job was active. A job never activated always ends ABORTED, and so does
   a job whose channel is aborted before its last pass started, unless an
   error had already stopped it;
-- once every unit is idle and a job waits, the next pass starts within 4
-  cycles, unless STEP, a hold, or a raw pass whose segment ingest has not
-  finished holds it.
+- once every unit is idle and a job waits, its next load is asked for within
+  4 cycles, unless STEP, a hold, ABORT, a raw pass whose segment ingest has
+  not finished, or the oldest job's SUBMIT copy holds it.
 
-The pass bound counts from the first cycle in which every ``busy`` is low.
-The sequencer sees the low ``busy`` one cycle later and ends the pass, decides
-the next start in the cycle after, and ``start`` follows one cycle later, so
-three cycles pass. Between two jobs the activation of the next job adds a
-fourth. Whether 3 would hold between passes of one job was not checked.
+A start is matched to its job by slot, because the bank contents are cut
+here as well. The load wait after the request and the fixed delay from the
+grant to the start are the interlock proof's. The pass bound counts from
+the first cycle in which every ``busy`` is low. The sequencer sees the low
+``busy`` one cycle later and ends the pass, and it asks for the next load in
+the cycle after, so two cycles pass. With reset in cycle 0 and the first
+SUBMIT in cycle 1, the first pass starts in cycle 11 at this size, and the
+load of the second pass is asked for and granted in cycle 14. The depth of
+16 therefore reaches the first pass of a job, its end and the next load,
+and the second pass would start in cycle 19. One run at depth 20, which
+reaches that second start, passed as well, but ``bmc3`` took 20 minutes of
+wall time for it at a load average near 30, most of it on the last three
+steps, so CI keeps depth 16.
 
-Records are overwritten when more than eight are waiting, and this can happen
-even when firmware reads every record at once. With eight jobs queued, a
-SUBMIT in the cycle the active job ends gets the freed slot, and an ABORT of
-both channels in the same cycle then ends nine jobs at once. The record of
-the job that ended normally is the oldest and is lost. The harness allows
-exactly that loss, and the watched job's own record is then not required.
-
-The proof is bounded at 12 cycles. With reset in cycle 0 and one SUBMIT per
-cycle, the queue can be full from cycle 9, so the depth covers a full queue
-meeting SUBMIT, ABORT and the end of a job, but not a job's later passes (see
-below). A PDR run stopped after two minutes had proved only the two
-queue-size bounds, and a longer unbounded run was not tried.
+``lip_seq_chk`` holds the same rules as concurrent assertions, at the
+product's row counts, so every unit and top-level test checks them:
+``record_never_lost``, ``record_count_exact``, ``accept_with_record_room``,
+``record_full_when_short`` and ``record_full_only_when_short`` for the
+records, ``load_after_submit_copy``, ``load_after_update_copy``,
+``no_copy_during_load``, ``copy_rows_in_order``, ``copy_length``,
+``bank_rows_in_order`` and ``start_after_load`` for the interlock, and
+``next_pass_within_bound`` and ``load_wait_bounded`` for the pass start.
+Beyond the proofs, it keeps its own copy of every row written to the slot
+RAM and compares the active bank with the slot's rows at every pass start
+(``bank_holds_one_set``), and compares the record shown to firmware with its
+own copy of the record store (``record_shown_oldest``). The APB hold is
+checked in simulation only, on the ``lip_seq`` side by ``copy_busy_while_owed``
+(the hold lasts from the cycle after the request to the last row of its
+copies) and ``copy_busy_bounded`` (73 cycles at most), and at the port by
+``lip_csr_chk``.
 
 Memory port
 -----------
@@ -438,8 +521,10 @@ Planted faults
 --------------
 
 Each of these proofs was run against a copy of the RTL with one deliberate
-test bug (rows F11 to F13 of ``dv/formal/faults.tsv``, run by
-``make formal-faults``). The bugs are never part of the product.
+test bug (rows F11 to F13 and F15 to F21 of ``dv/formal/faults.tsv``, run by
+``make formal-faults``). The bugs are never part of the product. The steps of
+the job queue rows are those of their last run on the final RTL. PDR finds a
+counterexample of its own length, so F18 and F19 may fail at another step.
 
 .. list-table::
    :header-rows: 1
@@ -453,8 +538,45 @@ test bug (rows F11 to F13 of ``dv/formal/faults.tsv``, run by
      - ``rtl/seq/lip_seq.sv``
      - ``remove[i] = valid_sub[i] && job.abort[chan_f[i]] &&``
      - ``remove[i] = valid_sub[i] && job.abort[!chan_f[i]] &&``
-     - FAIL at step 3, a record marked ABORTED without an ABORT of its
+     - FAIL at step 8, a record marked ABORTED without an ABORT of its
        channel
+   * - ``seq_records``
+     - ``rtl/seq/lip_seq_rec.sv``
+     - ``count <= count - rec_count_t'(popped) + rec_count_t'(write_count);``
+     - ``count <= count + rec_count_t'(write_count);``
+     - FAIL at step 9, DONE_COUNT not lowered by DONE_POP
+   * - ``seq_records``
+     - ``rtl/seq/lip_seq.sv``
+     - ``5'($countones(slot_valid)) + job.rec_count``
+     - ``5'($countones(slot_valid)) - job.rec_count``
+     - FAIL at step 9, RECORD_FULL with room for the record
+   * - ``seq_interlock``
+     - ``rtl/seq/lip_seq_slots.sv``
+     - ``row == copy_end_row + prm_row_idx_t'(1);``
+     - ``row == copy_end_row;``
+     - FAIL at step 5, a SUBMIT copy ends one row early
+   * - ``seq_interlock``
+     - ``rtl/seq/lip_seq_slots.sv``
+     - ``engine == ENG_IDLE && !submit_wait && !update_wait``
+     - ``engine == ENG_IDLE && !update_wait``
+     - FAIL at step 23, a load granted while a SUBMIT copy waits, and the
+       copy writes the RAM while the load reads
+   * - ``seq_interlock``
+     - ``rtl/seq/lip_seq_slots.sv``
+     - ``engine == ENG_IDLE && !submit_wait && !update_wait``
+     - ``engine == ENG_IDLE && !submit_wait``
+     - FAIL at step 9, a load granted across an UPDATE copy asked for
+       before it
+   * - ``seq_interlock``
+     - ``rtl/seq/lip_seq_slots.sv``
+     - ``assign load_done = bank_we && bank_row == LAST_LOAD_ROW;``
+     - ``assign load_done = bank_we;``
+     - FAIL at step 11, a pass starts before the bank holds its rows
+   * - ``seq_queue``
+     - ``rtl/seq/lip_seq.sv``
+     - ``load_req = |head && !(|(head & copy_pend));``
+     - ``load_req = |head && (|(head & copy_pend));``
+     - FAIL at step 12, no load asked for while the oldest job waits
    * - ``axi_route``
      - ``rtl/axi/lip_axi.sv``
      - ``assign wr_ct.b_valid = rst_n && src_b_valid[SRC_CT];``
@@ -470,6 +592,15 @@ The first two faults were also built into the unit tests. ``test-seq-rd``
 then fails on ``record_per_job`` in ``lip_seq_chk`` and ``test-axi`` on
 ``a_b_route`` in ``lip_axi_chk``, so the concurrent forms of these rules
 catch them in simulation too.
+
+F15 to F21 were built into ``test-seq-rd`` the same way, each in its own copy
+with ``STOP_ON_FAIL=1``. F15, F17, F18, F19, F20 and F21 stop it on the
+concurrent form of the rule (``record_count_exact``, ``copy_length``,
+``no_copy_during_load``, ``load_after_update_copy``, ``start_after_load``
+and ``next_pass_within_bound``), and F16 stops it on a check of the
+testbench, the reason of a refused SUBMIT. F18 needs the unit test's case of
+a load asked for in the cycle after a SUBMIT's request cycle, and passed the
+unit test before that case was added.
 
 Range-look accumulator
 ----------------------
@@ -543,12 +674,19 @@ changes only a harness parameter and was run by hand.
 Not covered
 -----------
 
-The queue proof is bounded at 12 cycles. That reaches a full queue with
-jobs of both channels, ABORT of either channel with queued and active jobs,
-and error stops, but no job gets past its second pass. The order of the later
-passes, holds, RESUME and UPDATE at a pass start therefore rest on the unit
-test and on ``lip_seq_chk``, which checks the same rules in every simulation.
-Only the RD build is proved. The CS program differs only in the pass list.
+The watched-job proof ``seq_queue`` is bounded at 16 cycles, which reaches
+the first pass of a job and the load of its second, but neither a full queue
+nor a job's later passes.
+The order of the later passes, holds, RESUME and UPDATE at a pass start
+therefore rest on the unit test and on ``lip_seq_chk``, which checks the same
+rules in every simulation. The record and interlock proofs are unbounded,
+but at two rows per copy and load, and with the RAM contents free, so the
+data that reaches the active bank is checked in simulation only. A full queue
+meeting the end of a normal job needs about 60 cycles at this size. A cover
+run for it (``smtbmc bitwuzla``) reached only step 8 in its first minute and
+was stopped, so that state is shown reachable by ``test-top-job_end`` in
+simulation and not by a trace. Only the
+RD build is proved. The CS program differs only in the pass list.
 
 The memory port proofs use queues of two bursts, where the product has 16 AW
 orders, 128 write and 256 read trackers on RAM and 256 ingest bursts. The W

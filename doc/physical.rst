@@ -40,12 +40,161 @@ hierarchy instead:
    For each unit it reports the worst path that enters through the unit's
    input pins, so the paths between units are listed unit by unit.
 
-Clocks are ideal and there is no wire load. Paths from ``rst_n`` are excluded
-in this check only, because the reset has no buffer tree until placement.
+Clocks are ideal and there is no wire load. ``clk`` carries the 215 ps
+ideal latency of ``constraint.sdc`` and the ports are timed against its
+virtual clock, as in the layout runs. Paths from ``rst_n`` are excluded in
+this check only, because the reset has no buffer tree until placement.
 Each run writes ``build/synth/<build>-log2n<N>/summary.txt`` with the cells,
 macros and worst setup slack of every unit and of the linked block, and the
 target fails if any of those lines is missing. ``SYNTH_LOG2_N=10`` gives the
-reduced variant.
+reduced variant. Every step leaves its wall time and peak memory in a
+``.time`` file beside its log.
+
+A full run takes over an hour, while a change to one unit needs only that
+unit again. ``SYNTH_UNITS`` names the units to synthesize (all of them when
+it is empty), and the top level is always mapped again. Every other unit
+keeps its netlist only if its key is unchanged. The key is a SHA-256 of the
+unit's part of the elaboration (its module and every module below it, with
+source locations removed), of ``syn/synth/unit.tcl``, of the library list and
+clock target, and of the Yosys version, and it is stored beside the netlist
+when the netlist is made. ``syn/synth/unit_key.py`` writes that part of the
+elaboration with its modules, wires and cells sorted and the private names
+renumbered within each module, because Yosys numbers them across the whole
+design and an edit in ``lip_seq`` would otherwise change the key of
+``lip_ct``. Anything that reaches a unit changes its key, be it one of its
+files, a package constant it uses or a parameter from the top level, while a
+change elsewhere does not. If a unit that was not named has no netlist with
+the current key, the run stops before linking and names the unit.
+``summary.txt`` starts with the units that were synthesized and the ones that
+were kept. For example, after a change to the sequencer and the register
+block::
+
+    make synth-rd SYNTH_UNITS="seq csr"
+
+``SYNTH_REUSE=1`` skips a named unit whose netlist is already current, and
+``SYNTH_TIMING=0`` stops after synthesis. The gate-level targets below use
+both.
+
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
+Both builds were synthesized whole at full size on the RTL of ``9ea4ea4``
+first. The sequencer change then arrived (``lip_seq``, ``lip_csr``,
+``lip_pkg`` and the job interface), and ``make synth-rd SYNTH_UNITS="seq
+csr"`` and ``make synth-cs SYNTH_UNITS="seq csr"`` took that final RTL,
+synthesized ``lip_seq``, ``lip_csr`` and the top level again and kept every
+other unit, whose key had not changed. The key format changed between the
+two sets of runs, so the keys stored with the earlier netlists were written
+again from a fresh elaboration of ``9ea4ea4``, each only after its key in the
+old format had matched. The table is from the two final runs
+(``summary.txt`` of each), timed at 3.0 ns at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RD cells
+     - RD setup slack (ps)
+     - CS cells
+     - CS setup slack (ps)
+   * - ``lip_fft`` (each of two)
+     - 303,181
+     - +1,081.1
+     - 303,123
+     - +1,041.8
+   * - ``lip_phgen``
+     - 315,731
+     - +312.6
+     - 649,855
+     - +308.9
+   * - ``lip_rcmc``
+     - 371,317
+     - +722.2
+     - (none)
+     - (none)
+   * - ``lip_out``
+     - 109,943
+     - +395.3
+     - 110,126
+     - +502.2
+   * - ``lip_seq``
+     - 31,735
+     - +226.9
+     - 31,843
+     - +194.0
+   * - ``lip_ingest``
+     - 65,306
+     - +993.9
+     - 82,709
+     - +919.9
+   * - ``lip_spmul``
+     - 60,223
+     - +1,010.1
+     - 85,734
+     - +1,125.8
+   * - ``lip_ct``
+     - 42,395
+     - +448.6
+     - 45,215
+     - +785.3
+   * - ``lip_dce``
+     - 20,356
+     - +1,079.1
+     - 19,396
+     - +1,079.1
+   * - ``lip_csr``
+     - 13,716
+     - +1,344.3
+     - 13,283
+     - +1,267.6
+   * - ``lip_axi``
+     - 12,035
+     - +1,373.8
+     - 12,065
+     - +1,324.3
+   * - ``lip_route``
+     - 1,381
+     - +1,777.0
+     - 1,378
+     - +1,817.2
+   * - whole block, linked
+     - 1,650,521 (511 macros)
+     - +312.6
+     - 1,657,871 (431 macros)
+     - +308.9
+   * - worst path into a unit from another unit or a port
+     - (``lip_csr`` into ``lip_seq``)
+     - +1,041.7
+     - (``lip_csr`` into ``lip_seq``)
+     - +1,002.4
+
+Every unit of both builds meets 3.0 ns alone and linked, and so does every
+path between units.
+
+``lip_seq`` is now 31,735 cells and 2 macros in the RD build, against 72,454
+cells before, because its parameter sets moved from flip-flops into a slot
+RAM. Its worst path runs from the staging bank port (``job.stage``) into the
+completion record store, +226.9 ps. On the RTL of ``9ea4ea4`` the RD block
+had 1,689,923 cells and 509 macros, also with +312.6 ps in a geometry engine
+of ``lip_phgen``, and ``lip_seq`` +353.5 ps.
+
+Unit synthesis is one Yosys process per unit. The longest were the two RD
+FFTs (973 s and 1,663 s), the RD ``lip_phgen`` (1,545 s and 1.29 GB) and the
+CS ``lip_phgen`` (1,277 s and 2.55 GB, the most memory of any unit). The FFTs
+and ``lip_rcmc`` needed about 1.2 GB and every other unit under 0.5 GB.
+Timing the linked block in OpenSTA is the largest single step, 831 s and
+5.68 GB for the RD block and 793 s and 5.67 GB for the CS block. Both figures
+count when choosing ``SYNTH_JOBS``, because two units at a time fit in 7 GB
+and only one linked block does. The final runs took 1,199 s (RD) and 1,105 s
+(CS) in all, most of it timing. The full CS run before them took 3,767 s of
+Yosys with one job. The full RD run was made in two parts on a shared
+machine, the second keeping the three units that the first had finished.
+
+The CS ``lip_phgen`` once missed 3.0 ns by 69.8 ps at reduced size in the
+shift and subtract of its geometry engines, which now register the shift
+first, and the first full-size run found ``lip_out`` at -199.9 ps, where one
+power sum register drove the whole partial-product array of the scale
+multiplier and now has a register stage of its own.
 
 Unit layout
 -----------
@@ -59,10 +208,23 @@ and ``make synth-ctrcmc`` read ``lip_spmul`` and ``lip_rcmc`` through these
 same wrappers, so the timing runs and the layouts see one set of ports.
 ``make pnr-elab`` elaborates every wrapper with slang against the current
 RTL, using the file list and parameters that the flow itself would use.
-The flow runs with ``NUM_CORES = 2`` unless ``PNR_CORES`` says otherwise,
-and only one layout run may be active on a machine at a time. The work area
-is ``build/pnr/<unit>/``, and the flow's console output is in ``flow.log``
-there.
+The flow runs with ``NUM_CORES = 2`` unless ``PNR_CORES`` says otherwise.
+The work area is ``build/pnr/<unit>/``, and the flow's console output is in
+``flow.log`` there.
+
+Several layouts can run side by side, each from its own clone of the tree
+and in its own work area. A layout of 15,000 to 30,000 cells stays near
+1 GB until detailed routing, where it grows to between 4 and 9 GB
+(4.5 GB for ``lip_route``, whose die is set by its pins, 5.3 GB for
+``lip_axi``, 5.0 GB for ``lip_csr`` and 8.8 GB for ``rcmc_sum``). While
+their detailed routing overlapped, the five layouts of this round held 14
+to 22 GB, well above the 12 GB planned for them, and the 24 GB machine ran
+out of memory several times. The kernel killed compiler processes of other
+builds five times and then the router of ``rcmc_sum``. No more than two layouts should be in detailed routing at a
+time beside other work, so the starts must be staggered by about the
+length of a routing step. Each openroad process also
+got only about a fifth of a core while five layouts and the other builds
+shared the machine.
 
 Datapath units are laid out at a reduced line length, because their RAMs
 grow with ``LOG2_N`` while their logic hardly changes. The control units
@@ -74,31 +236,29 @@ run at full size.
    * - Unit
      - ``LOG2_N``
      - Core utilization
-   * - ``csr``
+   * - ``csr``, ``seq``
      - 14
-     - 20 %
-   * - ``seq``
-     - 14
-     - 45 %
+     - 20 % and 45 %
    * - ``axi``
      - (none)
      - 35 %
    * - ``route``
      - (none)
-     - 30 %
-   * - ``ingest``, ``ct``, ``dce``, ``spmul``
+     - 2 %
+   * - ``ingest``, ``ct``, ``dce``, ``spmul`` and their parts
      - 10
      - 45 %
    * - ``fft``, ``rcmc``, ``phgen``, ``out`` and their parts
-     - 10
+     - 10, where the part has a size
      - 45 %
 
-A layout above about 60,000 cells does not fit in the 24 GB of our
-machines, and ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` are
-well above that at every size (see the results below). Their bulk is
-therefore laid out one part at a time, from the same ``config.mk`` and
-``constraint.sdc``. A part takes the file list of its unit, so
-``PNR_UNIT=fft_stage`` reads ``rtl/fft/files.f``.
+A layout is limited to about 60,000 cells. ``lip_fft``, ``lip_rcmc``,
+``lip_phgen`` and ``lip_out`` are far above that at every size, and
+``lip_ingest`` is just above it, so their bulk is laid out one part at a
+time, from the same ``config.mk`` and ``constraint.sdc``. A part takes the
+file list of its unit, so ``PNR_UNIT=fft_stage`` reads ``rtl/fft/files.f``.
+Where a unit repeats one block (two ingest channels, eight interpolation
+taps, three multiply lanes), one copy stands for all of them.
 
 .. list-table::
    :header-rows: 1
@@ -109,15 +269,39 @@ therefore laid out one part at a time, from the same ``config.mk`` and
    * - ``fft_stage``
      - ``lip_fft_stage`` with its delay line
      - ``LOG2_N`` 10, ``M`` 8 (the largest stage with a twiddle multiply)
-   * - ``rcmc_lane``
-     - ``lip_rcmc_fir``, one of the two interpolation lanes
+   * - ``rcmc_mul``
+     - four ``lip_cmul_real`` tap multipliers of one interpolation lane
+     - ``TAPS`` 4 (the lane has eight)
+   * - ``rcmc_sum``
+     - the adder tree of one interpolation lane, 14 ``lip_fp_add``
      - (none)
    * - ``phgen_geo``
      - ``lip_phgen_geo``, one geometry engine
      - (none)
+   * - ``phgen_cs_geo``
+     - ``lip_phgen_cs_geo``, one CS geometry engine
+     - (none)
    * - ``out_power``
      - ``lip_out_power``, the detected power path
      - ``LOG2_N`` 10
+   * - ``ingest_chan``
+     - ``lip_ingest_chan``, one RD channel
+     - ``LOG2_N`` 10
+   * - ``ingest_cs_chan``
+     - ``lip_ingest_chan``, one CS channel with its four-pulse gather,
+       gather buffer and block writer
+     - ``LOG2_N`` 10, ``BUILD`` 1
+   * - ``spmul_lane``
+     - ``lip_spmul_lane``, one S2 multiply lane of the CS build with its
+       window multiply
+     - ``WINDOW`` 1
+
+The whole interpolation lane (``rcmc_lane``, 98,960 cells) is above the
+limit, so it is taken as its two halves. ``rcmc_sum`` repeats the adder tree of ``lip_rcmc_fir`` from its
+``lip_fp_add`` instances, in the same order, because the tree is not a
+module of its own. ``ingest_cs_chan`` reuses the wrapper of
+``ingest_chan`` with ``BUILD`` set (``PNR_WRAP_ingest_cs_chan`` in
+``config.mk``).
 
 The flow stops synthesis when it infers a memory above
 ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits). The twiddle tables of
@@ -127,25 +311,32 @@ is 8,192 bits for ``fft`` and ``fft_stage`` only.
 
 ``make pnr-synth PNR_UNIT=<unit>`` runs the flow's synthesis step alone and
 prints the cell count, which is the quickest way to see whether a unit or
-part fits.
+part fits. A later ``make pnr`` in the same work area starts from that
+netlist.
 
 Units with a wide boundary are limited by their pins, not by their cells.
-``lip_csr`` has about 2,900 ports for about 11,000 cells, and at 35 %
+``lip_csr`` has about 2,900 ports for about 14,000 cells, and at 35 %
 utilization the die edge has no room for them, which is why it runs at 20 %.
+``lip_route`` has about 3,400 ports for 1,500 cells and runs at 2 %.
 
 Each corner check uses its own libraries. Setup is repaired at the slow
 corner (``CORNER = WC``), and both setup and hold are checked at the slow and
 the fast corner (``CORNERS = WC BC``, FF at 0.77 V and 25 °C). The macro
-Liberty files have one corner only and are read for both.
+Liberty files have one corner only and are read for both. The flow's hold
+repair runs after clock tree synthesis and again after global routing, with
+the flow's default cap on repair buffers.
 
 After the flow, the target reloads the final database with its extracted
 parasitics (``syn/pnr/report.tcl``) and reports the worst and total negative
 slack for setup and hold at each corner and the number of signal nets that
 have two or more pins but no wire. ``syn/pnr/check.sh`` then reads that
-report together with the flow's metrics and prints every value it read
-(cells, macros, area, wall time, router violations, unrouted nets and the
-slack figures). A value that is missing from its report fails the run, as
-does a missing report. The run passes only if all of the following hold:
+report together with the flow's metrics and logs and prints every value it
+read: cells, macros, area, hold buffers (the sum of what every
+``repair_timing`` call inserted), wall time (with the synthesis of an
+earlier ``make pnr-synth`` added), peak memory (the largest resident set
+of any step), router violations, unrouted nets and the slack figures. A
+value that is missing from its report fails the run, as does a missing
+report. The run passes only if all of the following hold:
 
 * The detailed router reports no DRC violation.
 * No signal net is left unrouted.
@@ -166,21 +357,27 @@ check. Times are in picoseconds.
      - Applies to
    * - clock period
      - 3000
+     - ``clk`` and the virtual clock ``vclk``
+   * - clock latency
+     - 215, ideal before the clock tree exists
      - ``clk``
+   * - clock source latency
+     - 215
+     - ``vclk``
    * - setup uncertainty
      - 50
-     - ``clk``
+     - ``clk`` and ``vclk``
    * - input delay, maximum
-     - 900
+     - 900 against ``vclk``
      - every input except ``clk``
    * - input delay, minimum
-     - 40
+     - 40 against ``vclk``
      - every input except ``clk``
    * - output delay, maximum
-     - 900
+     - 900 against ``vclk``
      - every output
    * - output delay, minimum
-     - 0
+     - 0 against ``vclk``
      - every output
    * - driving cell
      - ``BUFx2_ASAP7_75t_R``
@@ -195,6 +392,66 @@ through a unit, such as the APB read path from ``paddr`` to ``prdata`` in
 ``lip_csr`` and the ready paths of ``lip_route``. ``rst_n`` is an ordinary
 input here. It comes from a reset synchronizer in the SoC, and the flow
 builds its buffer tree during placement.
+
+In the SoC, the register on the far side of a port hangs on the same clock
+tree as the unit's own registers, so its clock arrives about one insertion
+delay after the clock source. The port delays are therefore taken against
+``vclk``, which has the period of ``clk`` and a source latency of 215 ps.
+Source latency is used because the flow propagates every clock after clock
+tree synthesis and drops ideal network latency then. Before the tree exists
+``clk`` gets the same 215 ps as ideal latency, so the budgets mean the same
+thing in synthesis and in the layout. Earlier the ports were timed against
+the ideal clock while the registers behind them saw the propagated clock
+about 200 ps later. Every input that went straight into a register then
+needed one insertion delay of hold buffers at BC, and ``lip_axi`` took
+8,931 of them.
+
+The 215 ps is the fast-corner insertion delay of ``lip_axi``. The clock
+tree reports of this round's layouts (``report_clock_latency -scene`` on
+the database after clock tree synthesis, earliest and latest register) put
+it inside the spread of the units of some ten thousand cells and more:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PNR_UNIT``
+     - Insertion delay at WC (ps)
+     - Insertion delay at BC (ps)
+   * - ``route``
+     - 59 to 61
+     - 33 to 34
+   * - ``csr``
+     - 217 to 272
+     - 146 to 194
+   * - ``axi``
+     - 232 to 303
+     - 167 to 245
+   * - ``dce``
+     - 285 to 351
+     - 188 to 234
+   * - ``rcmc_sum``
+     - 228 to 268
+     - 150 to 181
+
+One latency figure cannot follow the tree from one corner to the other,
+because the insertion delay at WC is about 1.4 to 1.5 times that at BC
+while the virtual clock stays put, so the two hold checks pull the figure
+apart. At BC a register early in the tree (about 150 ps) launches an
+output at about 195 ps after its clock-to-output delay, some 20 ps before
+the far register's clock at 215 ps. Outputs driven straight from registers
+therefore need about 20 ps of hold buffers at BC. At WC an input arrives at
+255 ps plus its input buffer and wire, while the latest registers see the
+clock at up to 350 ps, so a lower figure would soon need buffers on the
+inputs instead. In these layouts the repair endpoints were outputs at BC
+and RAM macro pins inside the units, and no input needed buffers, so
+215 ps sits near the balance point. ``lip_route`` is the exception. Its
+tree is only 33 to 61 ps deep, so every registered output of it needs
+about 135 ps of hold buffers at BC.
+
+Setup hardly depends on the figure. The tightest setup path is the APB
+read path of ``lip_csr`` from ``apb_paddr`` to ``apb_prdata``, which runs
+from port to port against ``vclk`` at both ends and had +10.4 ps at WC
+after global routing.
 
 There is no timing exception in the layout runs. The only one anywhere is
 the ``rst_n`` false path of the whole-block check described above.
@@ -213,19 +470,20 @@ step of ``make pnr PNR_UNIT=csr``, and the target runs that step alone if the
 netlist is missing.
 
 The whole block is checked on the netlist of ``make synth-rd`` at
-``LOG2_N = 8``, the smallest size that takes a legal job (256 by 256).
+``LOG2_N = 9``. That is the smallest size at which the ``preload`` test
+submits a legal job, because its scene has a 160-sample chirp and N_c may be
+at most N_r/2 (at 256 by 256 the SUBMIT is refused with BAD_CHIRP).
 Synthesis keeps the unit hierarchy, so ``lip_top`` is a small netlist that
-instantiates one netlist per unit. That netlist is about 1.56 million cells,
-and neither simulator can hold it on our machines. Icarus needs about
-11 kB per cell to compile the PDK cell models (652 MB for the 59,467 cells of
-``lip_spmul``), and Verilator about 30 kB per cell, or 14 kB once the cells
-are flattened onto their Liberty functions. We therefore keep the five
-largest datapath units (``lip_fft`` twice, ``lip_rcmc``, ``lip_phgen`` and
-``lip_out``, 1,281,785 cells together) at RTL. They are written back by Yosys
-from the same elaboration that was mapped, so their parameters and ports are
-exactly those of the netlist. Every other unit and the top level run as
-gates, which is 274,525 cells and includes every unit that drives a port of
-the block.
+instantiates one netlist per unit. The whole netlist is about 1.56 million
+cells, and neither simulator can hold it on our machines. Icarus needs about
+11 kB per cell to compile the PDK cell models, and Verilator about 14 kB per
+cell once the cells are flattened onto their Liberty functions. We therefore
+keep the five largest datapath units (``lip_fft`` twice, ``lip_rcmc``,
+``lip_phgen`` and ``lip_out``) at RTL. They are written back by Yosys from the
+same elaboration that was mapped, so their parameters and ports are exactly
+those of the netlist. Every other unit and the top level run as gates, which
+includes every unit that drives a port of the block. The datapath units kept
+at RTL here are checked on their own netlists by their unit tests instead.
 
 .. list-table::
    :header-rows: 1
@@ -241,85 +499,150 @@ the block.
        ``s_apb_pslverr``, ``m_axi_wlast`` and the AXI IDs and lengths must
        be known in the 8 cycles after reset and in the 4 cycles after
        reads of ``ID`` and ``BUILD``, which must return ``LIP_ID`` and
-       ``0x00000800``
+       ``LOG2_N`` in bits 15:8
    * - ``make gls-top-chain``
      - Verilator, cells flattened onto their Liberty functions, random
        initial state
-     - The top-level test ``preload`` at 256 by 256, a random scene
+     - The top-level test ``preload`` at 512 by 512, a random scene
        through passes R, A, W, B, C and D with STEP set. Memory is compared
        with the bit-true model at every pass boundary and the SQNR of the
        image against the float64 model must reach 110 dB, as on RTL
+   * - ``make gls-unit-<unit>`` for ``fft``, ``rcmc``, ``phgen`` and ``out``
+     - Verilator, cells flattened onto their Liberty functions, random
+       initial state
+     - The unit's own test from ``dv/unit/<unit>`` against its C reference,
+       unchanged, on the netlist of that unit
 
 ``GLS_RTL_UNITS`` sets which units stay at RTL and ``GLS_LOG2_N`` the size.
-Both targets run ``make synth-rd SYNTH_LOG2_N=8 SYNTH_JOBS=2`` first if the
-netlist is missing or older than the RTL, and ``syn/pnr/gls/split.tcl``
-writes the simulation netlists.
+The whole-block targets run ``make synth-rd`` for the gate units only, with
+``SYNTH_REUSE=1``, so a unit is synthesized again only when its key has
+changed, and every gate unit's key is checked against the elaboration before
+``syn/pnr/gls/split.tcl`` writes the simulation netlists. Verilator holds
+about 3.9 GB until it exits, so it runs as a step of its own and the C++ is
+compiled afterwards at ``-O0`` with ``GLS_JOBS`` (3) compile jobs.
 
-The first run of the reset check failed. Every valid and ready output,
-``irq``, ``s_apb_pready``, ``s_apb_pslverr`` and ``m_axi_arid`` were known
-and every ready and valid output was low in reset (246 checks passed), but
-``m_axi_awid`` (bits 2:0), ``m_axi_awlen``, ``m_axi_arlen`` and
-``m_axi_wlast`` stayed X after reset (48 checks failed). They come from the
-payload registers of the ``lip_skid`` buffers on the AW, AR and W paths of
-``lip_axi``, which had no reset. RTL simulation cannot show this because
-Verilator starts every register at a random 0 or 1. Those three buffers now
-clear their output register in reset (``RESET_OUT``). After the change
-``lip_axi`` was synthesized again alone with the unit script of
-``make synth-rd`` at ``LOG2_N = 8`` and the other units' netlists were kept
-from the first run, since no other unit changed. ``make gls-top-reset`` then
-printed ``lip_top gls: 294 passed, 0 failed``. Icarus took 22 minutes and
-3.4 GB to compile the first netlist and ``vvp`` 2.4 minutes, on a machine
-shared with other builds.
+The netlist has no checkers, while a few top-level tests read checker
+counters by hierarchical name (``dut.u_seq.u_seq_chk`` and the like).
+``syn/pnr/gls/lip_top_gls_probes.sv`` binds stand-ins for those names into
+``lip_top`` so that the testbench elaborates. They hold all ones and never
+count, so no test that reads them is run on gates.
 
-``make gls-top-chain`` has not completed a run. Verilator took 6 CPU minutes
-and 3.8 GB to write 548 MB of C++ in 179 files for the mixed netlist, and
-with two compile jobs on the loaded machine only 2 of those files were
-compiled after 8 minutes, so the build was stopped. The test itself has not
-been run at 256 by 256 on RTL either, so it is not yet known that the
-``preload`` test passes at that size.
+A unit test on gates uses the netlist that ``make synth-rd`` makes for that
+unit at the size its testbench runs: ``LOG2_N = 12`` for ``lip_fft`` (the
+testbench is built with ``-GLOG2_N=12``) and ``lip_out``, and 14 for
+``lip_rcmc`` and ``lip_phgen``, whose testbenches take the full size and which
+hardly shrink with ``LOG2_N`` anyway. The unit's RTL is left out of the build
+and ``syn/pnr/gls/lip_<unit>_gls.sv``, a module of the same name and ports,
+connects the testbench's interfaces to the netlist ports one signal at a time.
+It stops the elaboration if the testbench asks for another ``LOG2_N`` than the
+netlist has. Checkers and binds are left out. Each target elaborates the
+block again in the synthesis folder of its size, so two runs that use one
+folder (``gls-unit-fft`` and ``gls-unit-out``, or any of them and a
+``make synth-rd`` of the same size) must not run at the same time.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+These runs were made on the RTL of ``9ea4ea4``, before the job descriptor
+store and completion record changes to ``lip_seq`` and ``lip_csr``, except
+the second ``make gls-top-reset`` row and the second ``make gls-unit-out``
+row, which ran on the final RTL of that change. Times are wall times on a
+machine shared with layout runs and other builds, with our own work held to
+three cores.
+
+The ``preload`` test at 512 by 512 passes on RTL first
+(``make test-top-preload``, which runs it at that size): 22 checks passed and
+none failed in 581,015 cycles (53 s), with an SQNR of 131.71 dB against the
+float64 model. At 256 by 256 (``+size=8``) the SUBMIT is refused with BAD_CHIRP and
+the test fails, which is why the gate-level runs use ``LOG2_N = 9``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Result
+     - Build
+     - Simulation
+   * - ``make gls-top-reset``
+     - 279,379 gate cells in eight units and the top level, five units at
+       RTL
+     - ``lip_top gls: 294 passed, 0 failed``
+     - Icarus compile and ``vvp`` together 333 s, 3.45 GB
+     - (in the build figure)
+   * - ``make gls-top-reset``, final RTL
+     - 239,684 gate cells (``lip_seq`` now 31,898), 541,805 flattened
+     - ``lip_top gls: 294 passed, 0 failed``
+     - split 214 s and about 4.3 GB, Icarus 233 s and about 2.3 GB
+     - 38 s, 1.04 GB
+   * - ``make gls-top-chain``
+     - the same 279,379 cells, 600,611 cells once flattened onto the
+       Liberty functions
+     - ``preload: 22 passed, 0 failed``, SQNR 131.71 dB, and every line of
+       the log but the speed equal to the RTL run
+     - Verilator 451 s and 3.85 GB, then the C++ 431 s with three jobs of
+       at most 1.55 GB each
+     - 581,015 cycles in 3,528 s (165 cycles per second), 43 MB
+   * - ``make gls-unit-out``
+     - ``lip_out`` at ``LOG2_N = 12``, 104,185 cells (224,537 flattened)
+     - ``tb_out: 517 passed, 0 failed``
+     - flattening 53 s and 1.23 GB, Verilator and C++ in one step 246 s
+       and 1.20 GB
+     - 324,952 cycles in 135 s
+   * - ``make gls-unit-out``, final RTL (same ``lip_out`` key)
+     - the same netlist
+     - ``tb_out: 517 passed, 0 failed``
+     - Verilator 158 s and 1.19 GB, then the C++ 79 s with two jobs and
+       0.72 GB
+     - 324,952 cycles in 157 s
+   * - ``make gls-unit-fft``
+     - ``lip_fft`` at ``LOG2_N = 12``, 260,761 cells (620,773 flattened)
+     - ``lip_fft: 84 passed, 0 failed``, sizes 256 to 4,096 in both
+       directions, one sample per cycle on back-to-back lines
+     - flattening 117 s and 3.04 GB, Verilator and C++ in one step 464 s
+       and 3.31 GB
+     - 190,882 cycles in 573 s
+
+The synthesis for these runs is fast next to the simulation. The eight gate
+units at ``LOG2_N = 9`` took 478 s with one job, ``lip_fft`` at
+``LOG2_N = 12`` 345 s and ``lip_out`` 330 s. ``split.tcl`` peaked at about
+4.9 GB, most of it in flattening the gate units.
+
+From these builds Verilator needs about 12 to 14 kB per gate cell, Yosys
+about 12 kB per cell to flatten a unit, and each C++ compile job up to
+1.6 GB at ``-O0``.
+
+``make gls-unit-rcmc`` and ``make gls-unit-phgen`` have not been run.
+``lip_rcmc`` has 371,317 cells and ``lip_phgen`` 315,731 at ``LOG2_N = 14``
+(``make synth-rd``). By the figures above, flattening would take about
+4.4 GB and 3.7 GB and Verilator about 5.1 GB and 4.4 GB, so each fits in the
+7 GB that we allow ourselves for one build only with nothing else of ours
+running. The timing runs of the final RTL need 5.7 GB each for the linked
+block (see the synthesis results), and no such window was left.
+
+The first ``lip_out`` and ``lip_fft`` builds held Verilator's memory during
+the compile. The unit targets now build in two steps, as for the whole block,
+which the second ``lip_out`` run used.
+
+``make gls-top-chain`` has not been run on the final RTL. Its build and run
+take about 75 minutes (Verilator 451 s, C++ 431 s, simulation 3,528 s),
+which did not fit in the time left once the final RTL had arrived.
 
 Results
 -------
 
-Whole-block synthesis at full size (``make synth-rd`` and
-``make synth-cs`` with ``SYNTH_JOBS=2``) gives positive slack for every unit
-of both builds timed alone, from +296.1 ps (``lip_seq`` of the CS build) and
-+298.9 ps (``lip_phgen`` of the RD build) to over +1 ns for the FFTs. The
-README lists every unit. Linked, the RD block has 1,690,069 cells and 509
-macros with a worst setup slack of +298.9 ps, and the CS block 1,697,570
-cells and 429 macros with +308.9 ps. Every path between units has positive
-slack, and the worst path into any unit comes from the APB ports into
-``lip_csr`` (+514.5 ps and +512.1 ps). The runs took 87 and 80 minutes on a
-machine shared with other builds.
+Layout results
+~~~~~~~~~~~~~~
 
-The CS ``lip_phgen`` (649,855 cells) now has +308.9 ps. Its geometry engines
-register their shifts by log2(N_r) ahead of the subtracts that follow them,
-and before that change a reduced-size run of the whole unit missed 3.0 ns on
-that stage by 69.8 ps. The first full-size run of the project found
-``lip_out`` at -199.9 ps, where one power sum register drove the whole
-partial-product array of the scale multiplier, and one more register stage
-in front of the multiply fixed it. Both runs were made on the RTL before two
-small later changes: the CS ``lip_spmul`` lost a flop that only its checker
-read, and the AW, AR and W skid buffers of ``lip_axi`` clear their output
-registers in reset.
-
-The ``lip_csr`` layout was run at full size, at 20 % utilization and with two
-threads. It ran with the register map of 16 geometry words and no auxiliary
-base, before the CS build added them, and the current ``lip_csr`` has not been
-laid out to the end. A run on the current map (20,711 cells) passed global
-routing with +32.8 ps setup and +31.0 ps hold slack and was stopped in
-detailed routing.
-
-Every layout figure below was printed by ``make pnr PNR_UNIT=<unit>`` (the
-cells after clock tree and hold repair, the macros, the worst setup and hold
-slack at each corner, the router violations and the wall time). Cell counts
-of units that have not been laid out come from the synthesis step alone
-(``make pnr-synth PNR_UNIT=<unit>``) or from the reduced whole-block run
-(``make synth-rd SYNTH_LOG2_N=8``), as the last column says. ``lip_csr``
-ran on the earlier register map described above with two threads, and
-``lip_axi`` with four, both on a shared machine. ``lip_axi`` was laid out
-from the RTL before its skid buffers cleared their output registers in
-reset.
+This round ran five layouts side by side, each from its own clone of the
+tree, with the constraints above and the flow's default repair cap.
+``route``, ``csr``, ``axi`` and ``dce`` ran on the tree of commit
+``9ea4ea4``, which has the constraints above and the RTL before the job
+descriptor change, and ``rcmc_sum`` on ``2fa1459``, which adds only the new
+wrappers and the report changes to that tree. Every finished figure below was printed by
+``make pnr PNR_UNIT=<unit>``. The runs shared an eight-core machine with
+test builds and synthesis runs, pinned to six cores, and each openroad
+process got about a fifth of a core for most of the run.
 
 .. list-table::
    :header-rows: 1
@@ -327,171 +650,167 @@ reset.
    * - ``PNR_UNIT``
      - ``LOG2_N``
      - Cells
+     - Hold buffers
      - Macros
      - Setup WC, BC (ps)
      - Hold WC, BC (ps)
      - Router violations
      - Wall time
+     - Peak memory
      - Printed by
-   * - ``csr``
-     - 14
-     - 16,606
+   * - ``route``
+     - (none)
+     - 4,280
+     - 137
      - 0
-     - +132.0, +621.3
-     - +56.7, +26.9
+     - +812.9, +996.7
+     - +110.0, -1.6
      - 0
-     - 142 min
-     - ``make pnr PNR_UNIT=csr``
-   * - ``axi``
-     - 14
-     - 25,258
-     - 5
-     - +489.9, +842.3
-     - +95.0, +11.4
-     - 0
-     - 185 min
-     - ``make pnr PNR_UNIT=axi``
+     - 186 min
+     - 4.4 GB
+     - ``make pnr PNR_UNIT=route``
 
-``make pnr`` printed ``passed`` for both runs. The first ``lip_axi`` run
-stopped at clock tree synthesis with -188 ps of hold slack at BC. Its
-inputs go straight into registers and into the register files that track
-bursts, the port minimum delays are taken against the ideal clock, and the
-clock arrives about 215 ps late at those registers, so each such input needs
-that much of hold buffering. Repair reached the flow's cap of 20 % of the
-instances in buffers and gave up. ``syn/pnr/repair_cap.tcl`` raises the cap
-to 60 % (``PNR_MAX_BUFFER_PERCENT``) for clock tree synthesis and global
-routing, and the second run inserted 8,931 hold buffers, which is most of
-the difference between the 11,778 cells of synthesis and the 25,258 of the
-layout.
+``route`` failed the check by 1.6 ps of hold at BC (total -3.0 ps), on the
+output ``ct_wr_valid``. Its tree is 32 ps deep at BC, so every output that
+leaves a register needs some 135 ps of buffers against the virtual clock,
+and the flow's hold repair after global routing left the worst of them at
++8.1 ps with estimated wires. The routed wires took 9.7 ps of that. Every
+net is routed with no router violation, and setup has more than 800 ps at
+both corners. The cause is in the flow settings. Hold is repaired with zero
+margin while the routed parasitics are not yet known, and a hold margin of
+some 20 ps (``HOLD_SLACK_MARGIN``) would cover the difference. That change
+has not been run, because a second layout of ``lip_route`` takes three
+hours.
 
-The units and parts that have not been laid out are listed below with
-their cell counts, RAM macros included. The parts and ``lip_dce`` were
-counted by the flow's own synthesis step at the layout size
-(``make pnr-synth PNR_UNIT=<unit>``), the whole units by the reduced
-whole-block run (``make synth-rd SYNTH_LOG2_N=8``), which maps each unit
-alone with the same libraries and RAM macros.
+The other four layouts have no result. ``csr`` and ``axi`` were stopped
+in the first pass of detailed routing (at 20 % and 60 % of it, after about
+four hours), because they could not have finished in the machine time left,
+and ``dce`` was stopped in the same pass for the same reason.
+``rcmc_sum`` failed when the kernel killed its detailed router (8.9 GB)
+with the machine out of memory. The
+figures below come from the flow's metrics after global routing
+(``5_1_grt.json`` in the work area, worst of both corners, with estimated
+wires) and from the router's log. They are not printed by ``make pnr``.
+``csr`` and ``axi`` left global routing with a few picoseconds of hold
+missing, and ``route`` shows that routing can take another 10 ps, so both
+are likely to end as ``route`` did.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit or part
+   * - ``PNR_UNIT``
      - ``LOG2_N``
-     - Cells
+     - Last step
+     - Cells after global routing
+     - Hold buffers
      - Macros
-     - Printed by
-   * - ``rcmc_lane``
-     - (none)
-     - 98,960
+     - Worst setup, hold after global routing (ps)
+     - Detailed routing
+   * - ``csr``
+     - 14
+     - stopped in detailed routing
+     - 20,425
+     - 3,062
      - 0
-     - ``make pnr-synth PNR_UNIT=rcmc_lane``
-   * - ``out_power``
-     - 10
-     - 64,624
-     - 8
-     - ``make pnr-synth PNR_UNIT=out_power``
-   * - ``fft_stage``
-     - 10
-     - 33,774
-     - 2
-     - ``make pnr-synth PNR_UNIT=fft_stage``
-   * - ``phgen_geo``
+     - +10.4, -0.4
+     - first pass, 0 violations
+   * - ``axi``
      - (none)
-     - 32,311
-     - 0
-     - ``make pnr-synth PNR_UNIT=phgen_geo``
+     - stopped in detailed routing
+     - 17,723
+     - 715
+     - 5
+     - +615.2, -4.4
+     - first pass, 1,476 violations
    * - ``dce``
      - 10
-     - 26,448
+     - stopped in detailed routing
+     - 28,016
+     - 61
      - 8
-     - ``make pnr-synth PNR_UNIT=dce``
-   * - ``lip_rcmc``
-     - 8
-     - 371,075
+     - +1,233.4, +10.8
+     - first pass, 0 violations
+   * - ``rcmc_sum``
+     - (none)
+     - stopped in detailed routing
+     - 31,753
+     - 62
      - 0
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_phgen``
-     - 8
-     - 315,509
-     - 0
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_fft`` (each)
-     - 8
-     - 246,660 and 247,041
-     - 0
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_out``
-     - 8
-     - 101,500
-     - 26
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_seq``
-     - 8
-     - 72,393
-     - 0
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_ingest``
-     - 8
-     - 64,546
-     - 16
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_spmul``
-     - 8
-     - 59,467
-     - 2
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_ct``
-     - 8
-     - 37,668
-     - 16
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_dce``
-     - 8
-     - 14,839
-     - 2
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_csr``
-     - 8
-     - 12,453
-     - 0
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_axi``
-     - 8
-     - 11,778
-     - 5
-     - ``make synth-rd SYNTH_LOG2_N=8``
-   * - ``lip_route``
-     - 8
-     - 1,381
-     - 0
-     - ``make synth-rd SYNTH_LOG2_N=8``
+     - +728.9, +0.1
+     - killed out of memory in the third pass, after 7,825 and 677 violations
 
-The same run linked the whole RD block at ``LOG2_N = 8`` (1,556,331 cells and
-67 macros, worst setup slack +203.2 ps inside a geometry engine of
-``lip_phgen``). ``lip_rcmc`` does not shrink with ``LOG2_N`` at all, and
-``lip_fft`` and ``lip_phgen`` shrink by less than a fifth from the full size.
 
-``make gls-csr`` passed with 53 checks on the synthesized ``lip_csr`` of that
-same register map and has not been run on the current one.
+Hold buffers
+~~~~~~~~~~~~
+
+The port constraints took most of the hold repair away. ``lip_axi`` needed
+8,931 hold buffers against the ideal clock and needs 715 now, and
+``lip_dce`` and ``rcmc_sum`` need about 60 each. Three units still need
+more than a hundred:
+
+* ``lip_csr`` took 3,062, nearly all on the outputs ``job_stage`` and
+  ``ingest_cfg``. These are some 1,750 bits of staging bank and ingest
+  configuration, each driven straight from a register. At BC the earliest
+  of those registers sees the clock at 146 ps, and with its clock-to-output
+  delay the output changes about 24 ps before the far side stops holding
+  (the repair started at -23.7 ps on 1,758 endpoints). This is an RTL
+  question more than a constraint one. The job-queue change replaces the
+  whole-bank ``job_stage`` port with the few fields that SUBMIT checks and
+  a row port for the slot copy (``job_copy_row`` and ``job_copy_data``),
+  which removes about 1,200 of those outputs. That ``lip_csr`` has not been
+  laid out yet.
+* ``lip_axi`` took 715 (148 after clock tree synthesis and 567 after global
+  routing). They sit on the W data and AR and AW fields of ``m_axi_*``
+  and the read data to ``lip_ct``, which leave registers early in the tree,
+  and on the address pins of the write-tracking register files in
+  ``lip_axi_resp``, whose clock pins are late in the tree. The first group
+  is the constraint effect described above, and the second is skew inside
+  the unit.
+* ``lip_route`` took 137, one chain on each of its registered outputs,
+  because its own tree is six times shallower than the figure.
+
+A constraint that follows the tree at each corner would remove the first
+kind everywhere. OpenSTA can take the port delays against the clock pin of
+a register (``-reference_pin``), which moves with the corner as the SoC
+neighbour does. We have not tried it.
 
 Not laid out
 ~~~~~~~~~~~~
 
-The following have not been laid out:
+The following have no finished layout. Cell counts are from the flow's own
+synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
+* ``lip_seq`` on the final RTL of the job-queue change (34,925 cells, the
+  slot parameter sets in a RAM). Every layout slot was taken from the time
+  its RTL was final until after the last start that could end in time.
+* ``phgen_geo`` (32,311 cells), ``fft_stage`` (33,774), ``ingest_chan``
+  (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,747), ``ct``
+  (45,917) and ``ingest_cs_chan`` (45,837), for lack of machine time. Each
+  is synthesized and waits in its own clone, and each needs some three
+  hours on the shared machine.
+* ``spmul``, the whole RD ``lip_spmul`` (73,419 cells). Its two lanes are
+  written inline in ``lip_spmul``, so no wrapper can take one of them
+  alone. The lane holds the same arithmetic as ``lip_spmul_lane`` (a
+  window multiply, a complex multiply and an output FIFO), and moving it
+  into a module of its own would make it a part of about 36,000 cells.
+* ``out_power`` (64,624 cells). ``lip_out_power`` is one module with its
+  six multipliers, its adder chains and their control inline, so it cannot
+  be split without an RTL change.
+* ``phgen_cs_geo``, one CS geometry engine (130,586 cells). Only its
+  ``lip_phgen_geo`` is a module of its own (``phgen_geo``), and the
+  multiplies, the 150-bit adds and the division of the seed program are
+  inline.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
-  because each is above 100,000 cells at the smallest size. Their parts
-  (``fft_stage``, ``rcmc_lane``, ``phgen_geo``, ``out_power``) have wrappers
-  and have not been laid out yet. ``rcmc_lane`` (98,960 cells) and
-  ``out_power`` (64,624 cells) are above 60,000 cells themselves, so an
-  interpolation lane would have to be split further (its 16 multipliers and
-  14 adders are the obvious cut) and the power path may not fit either.
-* ``lip_seq`` (72,393 cells) and ``lip_ingest`` (64,546 cells and 16 macros)
-  are above 60,000 cells as well and have no part wrappers. A layout of
-  either may not fit in memory.
-* ``lip_ct``, ``lip_dce`` and ``lip_spmul`` have wrappers that elaborate and
-  have not been laid out.
-* ``lip_route`` had a wrapper that no longer elaborated, because the CS
-  multiplier lanes 2 and 3 were missing from it. It has been fixed, and its
-  layout was started only late and is not recorded here.
-* ``lip_csr`` with the current register map has not finished a layout.
-* The CS build has no layout of any unit.
+  each above 100,000 cells at every size (246,660, 371,075, 315,509 and
+  101,500 cells in ``make synth-rd SYNTH_LOG2_N=8``). Their parts above
+  leave out the FFT output reorder buffer and stage control, the shift path
+  of ``lip_rcmc``, the sincos, recurrence lanes and chirp path of
+  ``lip_phgen``, and the packing and writer of ``lip_out``.
+* ``lip_ingest`` as a whole, which is two channels of 35,118 cells in the RD
+  build. One channel stands for both.
+* ``lip_csr`` on the final RTL of the job-queue change, which narrows its
+  staging output. The running ``csr`` layout is on ``9ea4ea4``.
+* ``route`` passed everything but 1.6 ps of hold at BC, as described above.
+
+``make gls-csr`` passed with 53 checks on the synthesized ``lip_csr`` of the
+register map with 16 geometry words and has not been run on the current one.

@@ -111,6 +111,11 @@ make target and top-level tests by ``test-top-<name>``.
      - ``test-ingest``, ``ingest``, ``stats``, ``cs_ingest``
    * - Job queue, validation, release point, holds and STEP
      - ``test-seq``, ``queue``, ``regs``
+   * - Queue slots in RAM, completion records of one cycle, RECORD_FULL,
+       held APB accesses, UPDATE cut-off, ABORT during a load
+     - ``nine_records``, ``record_full``, ``submit_empty``,
+       ``update_grant``, ``abort_load``, ``copy_wait``, ``reset_copy`` and
+       their ``cs_`` versions
    * - ABORT and error containment
      - ``test-seq``, ``abort_reads``, ``read_error``, ``cs_abort``,
        ``test-axi``, ``test-out``
@@ -223,6 +228,31 @@ testbenches that hit it.
      - ``seq_abort_in_pass``, ``seq_abort_removes_queued``,
        ``fft_flush_busy``
      - ``test-seq``, ``test-fft``
+   * - Nine records in one cycle: SUBMIT in the cycle a job ends with eight
+       jobs queued, together with ABORT of both channels
+     - ``seq_nine_records``
+     - ``test-seq``
+   * - SUBMIT refused for record space, and SUBMIT into an empty queue
+     - ``seq_submit_record_full``, ``seq_submit_empty_queue``
+     - ``test-seq``
+   * - UPDATE of a job one cycle before its load is asked for, and in the
+       cycle of the load grant
+     - ``seq_update_before_load``, ``seq_update_at_grant``
+     - ``test-seq``
+   * - ABORT of the channel in the cycle a first load would be granted, and
+       in each cycle after the grant G up to G + 28
+     - ``seq_abort_first_load_request``, ``seq_abort_first_load_01`` to
+       ``seq_abort_first_load_28``
+     - ``test-seq``
+   * - APB read and write held during a slot copy, and the held access
+       completing
+     - ``csr_read_held``, ``csr_write_held``, ``csr_held_access_done``
+     - ``test-csr``
+   * - SUBMIT as the first access after reset, UPDATE one cycle after a load
+       grant, and a block reset during a slot copy
+     - ``seq_submit_after_reset``, ``seq_update_after_grant``,
+       ``seq_reset_in_copy``
+     - ``test-seq``
 
 Meeting points
 --------------
@@ -297,8 +327,8 @@ top-level testbenches.
        channel 1 job against the model at every pass boundary
    * - ``regmap``, ``cs_regmap``
      - every register of the interface specification
-     - header address, field positions and constants against the
-       specification's tables, reset value through the APB port, read-only
+     - header address, field positions, SHIFT macros and constants against
+       the specification's tables, reset value through the APB port, read-only
        registers unchanged by writes, read-write registers keep exactly their
        field bits
 
@@ -322,6 +352,129 @@ after the held job has ended. A trace of the RD run showed the write on
 ``release_wr`` in the cycle before the pending flag drops, which is the raw
 pass completion, and both builds hit it on the second try and again on the
 third.
+
+Job queue
+---------
+
+Every SUBMIT and UPDATE copies the staging bank into the queue slot's rows
+in the RAM, and every pass start loads the slot's rows into the active
+parameter bank, at the cycles that the interface specification gives under
+Queue slots. The tests below aim requests at those cycles in both builds,
+the CS tests under the same name with ``cs_`` in front. A test takes the
+request cycle at the port, one cycle after the access phase of its CMD
+write, and a process of the test samples ``load_req``, ``load_grant``,
+``load_cancel``, ``copy_grant`` and ``copy_last`` of ``lip_seq`` every
+cycle to place the request against the copy or load. The wait of a held
+access is counted at the APB port and compared with the exact wait that the
+cycle numbers of the specification give (28 cycles after SUBMIT, 19 after
+UPDATE, 47 after both), and with the bound of 73. A job whose data is
+checked is 256 x 256 and is compared with the C model at every pass
+boundary under STEP, and after the job for a pass that runs without a hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Request and event
+     - Outcome checked
+     - Cover points
+   * - ``nine_records``
+     - SUBMIT, ABORT0 and ABORT1 in one CMD write whose request cycle is the
+       cycle a channel 0 job ends, with seven jobs of both channels queued
+       behind it
+     - SUBMIT accepted into the ended job's slot; nine records, the ended
+       job's with a normal end first, then the seven queued jobs in
+       submission order and the new job, all with ABORTED; a try that
+       misses the cycle still gives one record per job
+     - ``seq_nine_records``
+   * - ``record_full``
+     - SUBMIT with nine records waiting and seven jobs queued, and again with
+       16 records and no job; DONE_POP and the same SUBMIT without new
+       staging writes
+     - RECORD_FULL (13) with QUEUE_COUNT and DONE_COUNT unchanged; the
+       SUBMIT after one DONE_POP accepted into the free slot; QUEUE_FULL
+       ahead of RECORD_FULL with eight jobs and eight records; the 16
+       records in the order their jobs ended
+     - ``seq_submit_record_full``
+   * - ``submit_empty``
+     - SUBMIT into an empty queue, and the first SUBMIT after a block reset,
+       with a decoy set in every slot's rows from earlier jobs
+     - access after SUBMIT held until cycle 30 and first load granted in
+       cycle 30; every pass equal to the model, so no pass ran on a decoy
+       set; a SUBMIT in the first cycle after the reset rejected (the reset
+       clears the staging bank) with no wait and no job
+     - ``seq_submit_empty_queue``
+   * - ``update_grant``
+     - UPDATE of AZ_START whose request cycle is one before, at and one
+       after the cycle the load of the output pass (D or S3) is asked,
+       followed at once by the staging writes of another job. From the hold
+       before the output pass, UPDATE and RESUME in one CMD write give one
+       cycle before and UPDATE right after RESUME one cycle after; the
+       load's own cycle is aimed from the last B response of the pass
+       before, which runs without a hold, and retried
+     - passes before it equal to the model at their holds; the output pass
+       equal to the model with the new AZ_START when the request came before
+       the load, else with the old one; the first staging write waits 19,
+       45 or 44 cycles; the staging writes land, and the other job is
+       accepted as staged
+     - ``seq_update_before_load``, ``seq_update_at_grant``,
+       ``seq_update_after_grant``
+   * - ``abort_load``
+     - ABORT0 whose request cycle is each cycle from one before the first
+       load of a channel 0 job to 28 after it, the load asked when ABORT1
+       has stopped a channel 1 job ahead of it
+     - one ABORTED record per job and no AR or AW for either, QUEUE_COUNT
+       0 after each try, then a normal job that ends without error
+     - ``seq_abort_first_load_request``, ``seq_abort_first_load_01`` to
+       ``seq_abort_first_load_28``
+   * - ``copy_wait``
+     - APB reads and writes right after SUBMIT, after SUBMIT and UPDATE in
+       one write, after UPDATE, after rejected requests, and after an UPDATE
+       granted behind the load of a pass start
+     - waits of 28, 47, 19, 0 and 44 cycles; ID, STATUS and the results
+       read correctly and the staging writes land; the write after the
+       model job's SUBMIT does not reach its set, and the UPDATE behind the
+       load reaches the pass after, so every pass equals the model
+     - ``seq_update_after_grant``
+   * - ``reset_copy``
+     - reset in the middle of a SUBMIT copy with the access after it held,
+       first block and memory together during a pass, then the block alone
+       after QUIESCE
+     - the held access completes in the first cycle after reset with the
+       right data; STATUS, DONE_TAG and SUBMIT_RESULT at their reset values
+       and no memory traffic; the next job equals the model at every pass
+     - ``seq_reset_in_copy``
+
+All these tests were run on the final RTL of the change with the seeds in
+``dv/top/top.mk``. Every one passes in both builds except
+``cs_update_grant``, which fails its last check only: in the CS build the
+distance from the last memory response of S2 to the load of S3 varies by
+about 40 cycles from job to job, so the eight tries aimed at the load's own
+cycle landed between 27 cycles before and 16 after it and never on it.
+Its tries one cycle before and one cycle after the load, from the hold,
+hit and passed, and every data and wait check of every try passed.
+``nine_records`` and ``cs_nine_records`` reached the job end on the third
+try, ``update_grant`` the load's own cycle on the fourth, and
+``abort_load`` and ``cs_abort_load`` every offset from -1 to 28 on the first
+try after one calibration try.
+
+No top-level test hits ``seq_submit_after_reset``, an accepted SUBMIT whose
+access phase is the first cycle after reset. Reset clears the staging bank
+and ``CHn_CFG``, so a SUBMIT that early fails BAD_SIZE (MODE_ABSENT in the
+CS build), as ``submit_empty`` checks, and the first job after a reset is
+accepted only after its channel and staging writes. The ``test-seq``
+testbench drives the staging bank into ``lip_seq`` directly, so it can hit
+the point. Its SUBMIT, whose access phase is the first cycle after reset,
+must be accepted, and every pass of that job must start with the submitted
+set. The same test aims an UPDATE at G + 1, G + 28 (the cycle in which the
+pass start is decided) and G + 29 from the load grant G of a job's second
+pass. Each must leave the old set in that pass and give the new one to the
+third pass. It also resets the block 2 and 16 cycles into a SUBMIT copy,
+after which the queue and the record store must be empty and the next job
+must run every pass on its own set. These cases pass in both builds, and a
+``COVERAGE=1`` run of ``test-seq`` hits ``seq_submit_after_reset``,
+``seq_update_after_grant``, ``seq_update_at_start`` and
+``seq_reset_in_copy`` in each build.
 
 Code coverage
 -------------

@@ -51,7 +51,12 @@ arithmetic, FFT, phase path, interpolation, chirp scaling and detected power),
   the raw pass and after every pass (STEP), UPDATE of a queued or active job
   at pass boundaries, ABORT per channel, and containment of a processing
   error response to its own job. A job whose mode the build lacks is rejected
-  with MODE_ABSENT.
+  with MODE_ABSENT. The slots' parameter sets sit in a 1R1W RAM, copied in a
+  64-bit row per cycle by SUBMIT and UPDATE and loaded into the active bank at
+  every pass start, with the APB access after a SUBMIT or UPDATE held until
+  its copy is written. A 16-record completion store never loses a record,
+  because SUBMIT is refused with RECORD_FULL while the jobs queued or active
+  plus the records waiting would exceed 16.
 - Radix-2² SDF FFT, 256 to 16,384 points, forward and inverse, natural-order
   output at one sample per cycle on back-to-back lines, bit-true binary32.
 - Reference chirp from exact integer phase recurrences and a table sincos
@@ -91,9 +96,11 @@ The test command, which CI runs through `.ci/run`, is
 make -k -j$(nproc) ci JOBS=2
 ```
 
-`make ci` first builds the two top-level testbenches and runs lint, then
-runs test, elab, mutants and formal in one make, so that `-j` packs them onto
-the cores, and ends with the coverage report. The 2,048 x 2,048 runs and
+`make ci` first builds the top-level testbenches and runs lint, with the unit
+testbenches built in the same make to fill the cores that the last long
+top-level compiles leave idle. It then runs test, elab, mutants and formal in
+one make, so that `-j` packs them onto the cores, and ends with the coverage
+report. The 2,048 x 2,048 runs and
 `test-top-sizes` set the wall time, and because their testbenches already
 exist they are the first jobs of the second make. `JOBS` is the `-j` of each
 Verilator C++ build. With `-k` every check runs to its verdict even after one
@@ -104,7 +111,9 @@ test verdicts and the coverage data. Every unit test is instrumented. The
 top-level testbenches stay plain, because instrumentation makes them about
 four times slower, and `test-top-abort_reads`, which hits the two top-level
 cover points, runs on a third, instrumented RD testbench in place of its
-plain run (`COV_TOP_ALL=1` instruments every top-level test).
+plain run (`COV_TOP_ALL=1` instruments every top-level test). That
+testbench compiles its per-cycle code at `-O1` (`COV_TB_OPT`), because its
+build costs more CPU time than its one test.
 
 Every unit test is split into a build step (`build-<unit>`) and a run step
 (`test-<unit>`). Unit binaries are compiled at `UNIT_OPT` (`-O0`, `-O1`
@@ -115,6 +124,23 @@ Verilator's slow code at `-O0`. A change of the simulation flags, such as
 watchdog at about four times its own cycle count and stops at its first
 failed check with `+stop_on_fail` (`STOP_ON_FAIL=1`), which the planted-bug
 runs use.
+
+Unit C++ is compiled through ccache, with the cache in `build/ccache`, so
+the Verilator runtime and the C models are compiled once for all unit builds
+and planted-bug copies. The generated code of a copy seldom hits, because
+Verilator flattens the design and one changed line reorders the members of
+the model's root class. We run ccache with no sloppiness and without its
+inode cache, so that every object is found by the content of its source,
+its headers and its command line only. Without sloppiness ccache compiles
+the files that include Verilator's precompiled header uncached, and it says
+so in `ccache -s` ("could not use precompiled header"). An earlier set-up
+that let ccache cache those files (sloppiness `pch_defines`, `time_macros`,
+`include_file_mtime` and `include_file_ctime`) once linked a stale object
+into the CS `lip_phgen` test. Every build keeps its own object folder, and
+`.ci/run` installs ccache when it is missing. The rows of one unit in the
+planted-bug table run one after another, and the elaboration that picks a
+row's build is done once per build and kept under a digest of the unchanged
+tree.
 
 | Target | What it does |
 | --- | --- |
@@ -129,12 +155,53 @@ runs use.
 | `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
-| `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_lane`, `phgen_geo`, `out_power`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` |
+| `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_mul`, `rcmc_sum`, `phgen_geo`, `phgen_cs_geo`, `out_power`, `ingest_chan`, `ingest_cs_chan`, `spmul_lane`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`; prints cells, hold buffers, macros, slack per corner, router violations, wall time and peak memory |
 | `make pnr-elab`, `make pnr-synth PNR_UNIT=<unit>` | every layout wrapper elaborated with slang; the flow's synthesis step alone, with its cell count |
-| `make gls-top-reset`, `make gls-top-chain` | the RD block synthesized at `LOG2_N = 8`, started from X in Icarus through reset; a top-level test on the same netlist (outside CI, see the known issues) |
+| `make gls-top-reset`, `make gls-top-chain`, `make gls-unit-<unit>` | the RD block synthesized at `LOG2_N = 9`, started from X in Icarus through reset; the `preload` test on the same netlist; the unit tests of `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` on their own netlists (outside CI) |
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
-OpenROAD-flow-scripts with ASAP7, gcc, Python 3 with NumPy and mpmath.
+OpenROAD-flow-scripts with ASAP7, gcc, ccache, Python 3 with NumPy and
+mpmath. `.ci/run` installs the system tools and every Python module that the
+scripts in `tools/` and `dv/` import, for the `python3` that make will call,
+and stops with a message on a tool that no package provides (slang,
+SymbiYosys and its solvers).
+
+### CI time
+
+CI must finish within 120 minutes on two cores. We measured the CPU time
+(user plus system, from `/usr/bin/time`) of each part of `make ci` on its
+own, each pinned to two cores with `taskset`, on the shared eight-core
+machine at a load of about 30. CPU time stays meaningful under that load,
+but the wall times of these runs do not, and the figures are a few percent
+high for it. "Before" is the tree ahead of the build changes described
+above, "after" this tree. Figures marked "earlier" come from the earlier
+part-by-part measurement (the known issues give its runs) and were not
+repeated.
+
+| Part | Targets | CPU before | CPU after |
+| --- | --- | --- | --- |
+| Testbench builds and lint | `tb` (RD, and instrumented RD for one test), `tb-cs` and `lint`, with `COVERAGE=1` | about 30 (earlier) | 23.9: RD 7.4, CS 9.0, instrumented RD at `-O1` 6.5, lint about 1 (earlier) |
+| Instrumented top-level test, counted in the short tests | `test-top-cov-abort_reads` | not measured | 2.8 (its plain run 1.0) |
+| Unit testbench builds and runs | `unit-bins` and every `test-<unit>`, with `COVERAGE=1` | about 35 (earlier) | not measured; ccache now compiles the runtime and the C models once |
+| Long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | about 45 (earlier) | unchanged, not rerun |
+| Short top-level tests | the other `test-top-*` | about 40 (earlier) | unchanged, not rerun |
+| Planted-bug rows | the 53 rows of `mutants` | 53 (earlier); the 6 `lip_phgen` rows 9.2 | the 6 `lip_phgen` rows 8.5; one of them run again with its elaboration and the runtime objects cached, 0.6 |
+| elab, formal, coverage report | `elab`, `formal`, `coverage-report` | formal about 13 (earlier) | unchanged, not rerun |
+
+Scaling the 53 rows by the `lip_phgen` ones, the suite comes to about 205
+CPU minutes against about 215 before, so two free cores need about 103
+minutes when make keeps both busy. The rows' own test runs are part of
+their figures and did not change. We also ran short tests at 256 x 256.
+`test-top-update_start`, `test-top-update_pass` and `test-top-preload` had
+used more CPU time (188, 78 and 180 s) than their whole runs at 512 x 512
+(164, 42 and 42 s) when they were stopped, so every short test keeps its
+size.
+
+A row run again after an unrelated file was touched (`make mutant-M27`)
+found its elaboration and the 7 cacheable objects in the cache, compiled the
+11 generated files that include the precompiled header, and was killed as
+before. Every one of its 16 objects was byte for byte the same as in a build
+of the same copy without ccache (`UNIT_CCACHE=`).
 
 ## Measured results
 
@@ -166,12 +233,19 @@ RD build, top level:
 | `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 352 rows of 37 pixels, 3,145 saturated in uint16 | |
 | `test-top-update_pass` | 512 x 512 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
 | `test-top-update_start` | UPDATE of `AZ_START` one cycle before, in and one cycle after the start of passes C and D, each cycle shown hit by the counters in `lip_seq_chk` | pass C equal to the model; pass D equal to the model with the first or the second `AZ_START`, and with the first one when the UPDATE came after the start | |
-| `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | passed (107 checks) before the job-queue checker of `lip_seq_chk` was merged; with it, fails on that checker's `record_per_job` (see the known issues) | |
+| `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | 107 checks passed; the ended job's slot taken by the SUBMIT | |
+| `test-top-nine_records` | eight jobs queued, one CMD write with SUBMIT, ABORT0 and ABORT1 whose request cycle is the cycle the active job ends | nine records in one cycle in the specified order, the new job in the ended job's slot, none lost (154 checks) | |
+| `test-top-record_full` | records left unread until SUBMIT is refused, then DONE_POP and the same SUBMIT | RECORD_FULL with the queue unchanged, then accepted (94 checks) | |
+| `test-top-submit_empty` | SUBMIT into an empty queue, and the first SUBMIT after a block reset with stale rows in the slot RAM; SUBMIT in the first cycle after reset | the first pass runs on the new set, every pass of the 256 x 256 job bit-exact; the first-cycle SUBMIT is rejected because reset clears the staging bank (115 checks) | |
+| `test-top-update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after a pass-start load grant, each followed at once by staging writes for another job | each pass on the set the cut-off rule gives, output pass equal to the model (125 checks) | |
+| `test-top-abort_load` | ABORT0 in every cycle from one before a first-load grant to G + 28 | one ABORTED record and no AR or AW each time; the queue usable after (472 checks) | |
+| `test-top-copy_wait` | APB reads and writes issued during SUBMIT and UPDATE copies, alone, together and behind a load | PREADY low for exactly the specified cycles (28, 19, 47, 44 and 45), never over 73, right data after (49 checks) | at most 73 cycles |
+| `test-top-reset_copy` | QUIESCE and a block reset during a SUBMIT copy, then a normal job | queue and records empty after the reset; the next job bit-exact at every pass (44 checks) | |
 | `test-top-release_raw_end` | `CH0_RELEASE` write in the cycle the raw pass of a held job completes, once behind and once beyond the floor | `CH0_RELEASE` reads the further of the two values | |
 | `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
 | `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 8 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
-| `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h` | addresses, field positions, reset values and write behaviour as specified, 804 checks | |
+| `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h`, and every field position and shift macro of the header against the specification's tables | addresses, field positions, reset values and write behaviour as specified, 875 checks | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
 | `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
@@ -202,6 +276,8 @@ CS build, top level:
 | `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 128 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
 | `test-top-cs_update_start`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap`, `test-top-cs_job_end` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build, `test-top-cs_job_end` included | |
+| `test-top-cs_nine_records`, `test-top-cs_record_full`, `test-top-cs_submit_empty`, `test-top-cs_abort_load`, `test-top-cs_copy_wait`, `test-top-cs_reset_copy` | the job-queue tests above in the CS build | as in the RD build (154, 94, 108, 472, 46 and 40 checks) | |
+| `test-top-cs_update_grant` | UPDATE one cycle before, in and one cycle after the load grants of S2 and S3 | fails: the load's own cycle was not reached in eight tries (see the known issues); every data and wait check passed (274) | |
 | `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 
 Units and model:
@@ -236,72 +312,80 @@ centroid of 0.3 PRF, or 1.45 PRF with an ambiguity number of 1.
 Timing and layout (ASAP7, 3.0 ns, slow corner before placement unless a
 layout is named):
 
-Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
-timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
-and timed whole (`make synth-rd`, `make synth-cs`, `SYNTH_JOBS=2`):
+Whole block at full size (`LOG2_N = 14`) on the final sequencer RTL, each
+unit synthesized alone and timed alone with its ports budgeted by
+`syn/pnr/constraint.sdc`, then linked and timed whole (`make synth-rd`,
+`make synth-cs`; `lip_seq`, `lip_csr` and the top level synthesized again,
+every other unit kept because its elaboration had not changed, see
+`doc/physical.rst`):
 
 | Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
 | --- | --- | --- | --- | --- |
-| `lip_fft` (each of two) | 303,219 | +1,044.0 ps | 303,325 | +1,035.2 ps |
-| `lip_phgen` | 316,110 | +298.9 ps | 649,855 | +308.9 ps |
-| `lip_rcmc` | 371,265 | +754.3 ps | | |
-| `lip_spmul` | 60,223 | +1,010.1 ps | 85,850 | +1,096.6 ps |
+| `lip_fft` (each of two) | 303,181 | +1,081.1 ps | 303,123 | +1,041.8 ps |
+| `lip_phgen` | 315,731 | +312.6 ps | 649,855 | +308.9 ps |
+| `lip_rcmc` | 371,317 | +722.2 ps | | |
 | `lip_out` | 109,943 | +395.3 ps | 110,126 | +502.2 ps |
+| `lip_seq` | 31,735 | +226.9 ps | 31,843 | +194.0 ps |
 | `lip_ingest` | 65,306 | +993.9 ps | 82,709 | +919.9 ps |
-| `lip_seq` | 72,454 | +353.5 ps | 72,296 | +296.1 ps |
+| `lip_spmul` | 60,223 | +1,010.1 ps | 85,734 | +1,125.8 ps |
 | `lip_ct` | 42,395 | +448.6 ps | 45,215 | +785.3 ps |
 | `lip_dce` | 20,356 | +1,079.1 ps | 19,396 | +1,079.1 ps |
-| `lip_csr` | 12,399 | +514.5 ps | 12,292 | +512.1 ps |
-| `lip_axi` | 11,778 | +746.5 ps | 11,782 | +738.2 ps |
-| `lip_route` | 1,381 | +991.2 ps | 1,378 | +988.6 ps |
-| whole block, linked | 1,690,069 cells, 509 macros | +298.9 ps | 1,697,570 cells, 429 macros | +308.9 ps |
-| worst path into any unit from another unit or a port | | +514.5 ps (ports into `lip_csr`) | | +512.1 ps (ports into `lip_csr`) |
+| `lip_csr` | 13,716 | +1,344.3 ps | 13,283 | +1,267.6 ps |
+| `lip_axi` | 12,035 | +1,373.8 ps | 12,065 | +1,324.3 ps |
+| `lip_route` | 1,381 | +1,777.0 ps | 1,378 | +1,817.2 ps |
+| whole block, linked | 1,650,521 cells, 511 macros | +312.6 ps | 1,657,871 cells, 431 macros | +308.9 ps |
+| worst path into any unit from another unit or a port | | +1,041.7 ps (`lip_csr` into `lip_seq`) | | +1,002.4 ps (`lip_csr` into `lip_seq`) |
 
 Every unit of both builds meets 3.0 ns alone and linked, and so does every
-path between units. The runs took 87 minutes (RD) and 80 minutes (CS) on a
-machine shared with other builds, two units at a time. They were made on the
-RTL before two later changes (the CS `lip_spmul` lost a flop that only its
-checker read, and the AW, AR and W skid buffers of `lip_axi` clear their
-output registers in reset), so the `lip_spmul` and `lip_axi` rows predate
-those changes. The earlier miss of the CS `lip_phgen` at reduced size
-(-69.8 ps on the shift and subtract of its geometry engines) is gone since
-the shifts are registered ahead of the subtracts.
+path between units.
 
 Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
-details and the units not yet laid out in `doc/physical.rst`):
+ports against a virtual clock 215 ps late, five layouts side by side on a
+shared machine; details, the hold buffers and the units not laid out in
+`doc/physical.rst`):
 
-| Unit | `LOG2_N` | Cells | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `lip_csr` (earlier register map) | 14 | 16,606 | 0 | +132.0, +621.3 ps | +56.7, +26.9 ps | 0 | 142 min |
-| `lip_axi` | 14 | 25,258 | 5 | +489.9, +842.3 ps | +95.0, +11.4 ps | 0 | 185 min |
+| `PNR_UNIT` | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `route` | (none) | 4,280 | 137 | 0 | +812.9, +996.7 ps | +110.0, -1.6 ps | 0 | 186 min | 4.4 GB |
 
-Planted bugs (`make mutants`, deliberate test bugs): the table holds 53 rows
+`route` is routed with no violation but misses hold at BC by 1.6 ps, so it
+fails. `rcmc_sum` was killed out of memory in detailed routing, and `csr`,
+`axi` and `dce` were stopped in their first detailed-routing pass, because
+they could not finish in the machine time left. The
+earlier `lip_csr` and `lip_axi` layouts, made against the ideal clock, are
+no longer listed.
+
+Planted bugs (`make mutants`, deliberate test bugs): the table holds 55 rows
 drawn over every unit, 30 from the first draw, 9 from the new files of the
 CS build and the power output, 8 from the lines that the CS build added
-inside older files, and 8 (M49 to M56) from the lines added since that draw
-(`tools/mutants.py since`), less M28, M35 and M53, which left the table with
-their lines (see `dv/mutants/README.rst`). M15 and M48 are proved equivalent
-by eqy (`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38
-are waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`.
-Every other row was killed by its test in the last whole run, inside the
-six-core `.ci/run` described in the known issues (`mutants: 53 passed,
-0 failed`). That whole run (`make -k -j2 JOBS=1 mutants`)
-took 70 minutes of wall time and 53 minutes of CPU on the shared machine,
-where the rows had cost about two hours of one core before each row built
-one testbench and stopped at its first failed check.
+inside older files, 8 (M49 to M56) from the lines added after that draw and
+4 (M57 to M60) from the lines that the slot RAM and record store added to
+`lip_seq` and `lip_csr` (both draws by `tools/mutants.py since`), less M10,
+M28, M35, M46 and M53, which left the table with their lines (see
+`dv/mutants/README.rst`). M15 and M48 are proved equivalent by eqy
+(`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38 are
+waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`.
+Every other row is killed by its test. M57 to M60 were each run alone with
+`make mutant-M57` and so on and killed by `lip_seq_chk` and `lip_csr_chk`
+assertions.
 
-Formal proofs (`make formal`, details in `doc/formal.rst`): 17 proofs, each
+Formal proofs (`make formal`, details in `doc/formal.rst`): 19 proofs, each
 printed with its kind. Unbounded: the FIFO (flops and RAM) and skid buffer,
 the read side of the corner turn's idle rule in each build, the routing of
-every AW, AR, B and R of `lip_axi` to its source, and the range-look
+every AW, AR, B and R of `lip_axi` to its source, the range-look
 accumulator of `lip_out` (never read while a write to the word is in
-flight). Bounded past a whole pass at the proof size: the corner turn's
-passes A (depth 61, through the four-line write-combining buffer as built),
-B, C, D, S1 and S2 (at N_r = 4) and S3. Bounded short of a pass or a whole
-job: S1 at N_r = 8 (depth 36), the `lip_seq` queue (depth 12), and the W
-order, idle and QUIESCE rules of `lip_axi` (depth 10). `make formal-faults`
-shows that each proof fails on one planted one-line fault (14 rows, all
-caught).
+flight), the completion records of `lip_seq` (no record lost or duplicated,
+RECORD_FULL exactly when queue and records reach 16, nine endings in one
+cycle included) and its slot copy and load interlock (no load before its
+SUBMIT copy is written, the UPDATE cut-off, no RAM write during a load, the
+pass start on the whole set), both with two slot rows in place of 26.
+Bounded past a whole pass at the proof size: the corner turn's passes A
+(depth 61, through the four-line write-combining buffer as built), B, C, D,
+S1 and S2 (at N_r = 4) and S3. Bounded short of a pass or a whole job: S1 at
+N_r = 8 (depth 36), the `lip_seq` queue order (depth 16), and the W order,
+idle and QUIESCE rules of `lip_axi` (depth 10). `make formal-faults` shows
+that each proof fails on one planted one-line fault (21 rows, all caught
+when last run).
 
 Coverage (`make coverage`, in CI, `doc/verification.rst`): a run with every
 simulation instrumented (`COV_TOP_ALL=1`, every unit test in both builds and
@@ -313,106 +397,104 @@ The `.ci/run` on six cores below printed 4,291 of 4,291 lines, 1,744 of
 
 ## Known issues
 
-None of these is a known data corruption or hang in the RTL. The release
-work (a layout of every unit and a gate-level run of a whole job) is not
-finished, so this tree is not a release.
+None of these is a known data corruption, lost completion record or hang
+in the RTL. The release work (a clean layout of every unit, the gate-level
+run of a whole job on the final RTL, and CI within its two-core limit) is
+not finished, so this tree is not a release.
 
-- Layout. `make pnr` has routed `lip_csr` once, on the register map with 16
-  geometry words and no auxiliary base (0 router violations, +132.0 ps
-  worst setup, +56.7 ps hold at WC and +26.9 ps at BC, 142 minutes). The
-  current `lip_csr` has not been laid out to the end (an earlier run passed
-  global routing at +32.8 ps setup and +31.0 ps hold and was stopped in
-  detailed routing). `lip_axi` is laid out whole at full size
-  (`make pnr PNR_UNIT=axi`, passed: 25,258 cells with 8,931 hold buffers,
-  5 macros, 0 router violations, worst setup +489.9 ps at WC, worst hold
-  +95.0 ps at WC and +11.4 ps at BC, 185 minutes), from the RTL before its
-  skid buffers cleared their output registers in reset. No other unit or
-  part has been laid out:
-  `lip_route`, `lip_dce`, `lip_ct`, `lip_spmul`, `lip_ingest`, `lip_seq`,
-  and the parts `fft_stage`, `rcmc_lane`, `phgen_geo` and `out_power`, for
-  lack of machine time (one layout at a time, and a unit of 20,000 cells
-  takes two to three hours). Two parts are still over the 60,000 cells that
-  a layout can take in 24 GB (`rcmc_lane` 98,960 and `out_power` 64,624
-  cells after the flow's synthesis, `make pnr-synth`), and so are `lip_seq`
-  and `lip_ingest` at full size, which have no parts yet.
-- Layout constraints. Port minimum delays are taken against the ideal clock,
-  so every input that goes straight into a register or macro needs about one
-  clock insertion delay (some 200 ps at BC) of hold buffers. The flow's cap
-  of 20 % of the instances for repair buffers stopped `lip_axi` at CTS with
-  -188 ps of hold slack, so `syn/pnr/repair_cap.tcl` raises it to 60 %
-  (`PNR_MAX_BUFFER_PERCENT`). `lip_axi` then took 8,931 hold buffers. The
-  flow's memory inference limit is raised to 8,192 bits for `fft` and
-  `fft_stage` only, because it takes the two twiddle tables of 256 x 32 bits
-  for memories.
+- Layout. No unit or part has a passing layout on the current constraints.
+  `route` fails by 1.6 ps of hold at BC on one output after routing (the
+  flow repairs hold with zero margin before the wires are known, and a
+  margin of some 20 ps through `HOLD_SLACK_MARGIN` has not been tried).
+  `rcmc_sum` was killed out of memory in detailed routing, `csr` and `axi`
+  were stopped in their first detailed-routing pass because they could not
+  finish in the machine time left, and `dce` had not finished it.
+  `seq` on the final job-queue RTL (34,925 cells), `phgen_geo`,
+  `fft_stage`, `ingest_chan`, `rcmc_mul`, `spmul_lane`, `ct` and
+  `ingest_cs_chan` (32,311 to 45,917 cells) are synthesized for layout and
+  have not been laid out for lack of machine time. `spmul` (73,419 cells),
+  `out_power` (64,624) and `phgen_cs_geo` (130,586) are above 60,000 cells
+  and cannot be split by a wrapper, because the blocks inside them are
+  written inline. `lip_csr` needs 3,062 hold buffers on the staging outputs
+  of the older RTL, which the job-queue change narrows.
+- Layout constraints. The ports are timed against a virtual clock with one
+  latency figure (215 ps), which cannot follow the clock tree from BC to
+  WC. Outputs driven straight from registers early in the tree need about
+  20 ps of hold buffers at BC. The flow's memory inference limit is raised
+  to 8,192 bits for `fft` and `fft_stage` only, because it takes the two
+  twiddle tables of 256 x 32 bits for memories.
 - Gate-level. `make gls-top-reset` runs the RD block synthesized at
   `LOG2_N = 8` with the five largest datapath units (`lip_fft` twice,
   `lip_rcmc`, `lip_phgen`, `lip_out`, 1.28 million cells) kept at RTL,
   because the whole 1.56 million-cell netlist does not fit in memory in
-  either simulator here. It passes (294 checks) since the `lip_axi` skid
-  buffers clear their payload in reset; before that, `m_axi_awid`,
-  `m_axi_awlen`, `m_axi_arlen` and `m_axi_wlast` stayed X after reset.
-  `make gls-top-chain` (the `preload` test at 256 x 256 on the same mixed
-  netlist) has not completed: its C++ build did not finish in the time
-  given, and the test has not been run at 256 x 256 on RTL either.
-- CI time misses its aims, and the two-core limit of 120 minutes is not
-  shown to hold. Two runs of `.ci/run` were made on clean clones while the
-  machine also ran a layout and other builds. On two cores
-  (`taskset -c 0,1`, the tree after the planted-bug and coverage changes),
-  the three testbench builds and lint took 31 minutes, and after 77 minutes
-  three of the four 2,048 x 2,048 runs were done, with the fourth,
-  `test-top-sizes`, the short top-level tests, the unit tests, the 53
-  planted-bug rows, elab, formal and the coverage report still to run, so
-  two cores need well over the 100 minutes aimed at. By the CPU times
-  measured for each part (testbench builds about 30 CPU minutes, long runs
-  about 45, short top-level tests about 40, instrumented unit tests about
-  35, planted-bug rows 53, formal about 13), the suite is about 215 CPU
-  minutes, so even two free cores need close to 110 minutes. On six cores
-  (`taskset -c 2-7`, the tree before the last testbench fixes) the long runs
-  were done after 48 minutes and the whole run ended after 4,415 s (74
-  minutes). In that run every check passed but three: `test-top-job_end`
-  and `test-top-cs_job_end` (now in `KNOWN_FAILING`, see below) and the
-  proof `ct_pass_c`, where Yosys died with a segmentation fault while
-  building the model. The same proof passed twice when run again alone, and
-  a proof whose tool crashes is now run once more. No run on eight free cores was
-  made. The costs to cut next are the planted-bug builds (83 % of their
-  time) and the short top-level tests, which each run a whole job.
+  either simulator here. `make gls-top-chain` passes the `preload` job
+  through every pass at 512 x 512 on the same kind of netlist synthesized at
+  `LOG2_N = 9` (22 checks, SQNR
+  131.71 dB, the same log as on RTL), on the RTL before the job descriptor
+  store change; it has not been run on the final RTL of that change.
+  `make gls-top-reset` passes (294 checks) on both. `lip_out` and `lip_fft`
+  pass their own unit tests on their own netlists (`make gls-unit-out`,
+  `make gls-unit-fft`). `lip_rcmc` and `lip_phgen` have not been run on
+  gates for lack of a memory window (see `doc/physical.rst`).
+- CI time is not shown to fit on two cores, neither the 90 minutes aimed at
+  nor the limit of 120. A whole `.ci/run` of the tree with the build changes
+  above, before the job queue change (commit `f26e22e`), was started on a
+  clean clone with an empty HOME under `taskset -c 0,1`. For its first 56
+  minutes other builds also ran on those two cores, and after that it had
+  them alone. After 126 minutes the first make (the three top-level
+  testbenches, lint and every unit testbench) had taken 61 minutes, the four
+  2,048 x 2,048 runs, `test-top-sizes`, most short top-level tests and some
+  unit tests had passed, and no planted-bug row or proof had started, when
+  the kernel killed it with the machine out of memory (layout runs held 22
+  GB). So even allowing for the shared start, two cores need more than the
+  120 minutes, and this tree adds the job-queue tests (about 15 CPU
+  minutes in both builds) and three proofs (about 3 CPU minutes). By the
+  part-by-part CPU times under "CI time" the suite needs some 220 CPU
+  minutes. The largest parts are the planted-bug rows (about 49), the long
+  runs (about 45), the short top-level tests (about 55 with the job-queue
+  tests) and the instrumented unit tests (about 35). An earlier run on six
+  cores (`taskset -c 2-7`) took 4,415 s (74 minutes), and the last landed
+  tree ran CI in 2,189 s on eight cores.
 - Coverage in CI counts the unit tests and one instrumented top-level test
   (`test-top-abort_reads`). The other top-level tests run plain, because an
   instrumented top-level testbench runs about four times slower. With every
   top-level test instrumented (`COV_TOP_ALL=1`) the suite took 110 minutes on
   the shared machine without the 2,048 x 2,048 runs.
-- Formal. The queue proof of `lip_seq` is bounded at 12 cycles, which reaches
-  a full queue with jobs of both channels and ABORT of either channel, but
-  no job gets past its second pass. Later passes, holds, RESUME and UPDATE
-  rest on the unit test and the bound checker. Only the RD sequencer is
+- Formal. The queue order proof of `lip_seq` is bounded at 16 cycles, which
+  reaches a full queue with jobs of both channels and ABORT of either
+  channel, but no job gets past its first pass in it. The record and
+  interlock proofs are unbounded but run with two slot rows and free RAM
+  contents, so the contents of the active bank are checked in simulation
+  only (by `lip_seq_chk` at every pass start). Only the RD sequencer is
   proved. The W order, idle and QUIESCE rules of `lip_axi` are bounded at 10
   cycles on queues of two bursts, and the error event and a reset in
   mid-traffic are outside that harness. The launch-spacing rule that the
   accumulator proof of `lip_out` assumes is checked by an assertion in every
   power pass, not proved. The corner-turn proofs hold sample data at zero, so
   no proof checks that data passes through intact (simulation does).
-- With eight jobs queued, a SUBMIT that takes the slot of a job ending in the
-  same cycle, together with an ABORT of both channels in that cycle, ends
-  nine jobs at once, and the oldest completion record is overwritten as the
-  interface specification's record overflow rule states.
-- `test-top-job_end` and `test-top-cs_job_end` fail and are listed in
-  `KNOWN_FAILING`. Both passed (107 checks each) on the checkers of their own
-  branch. The job-queue model that the formal work added to `lip_seq_chk`
-  (`record_per_job`) fires on the first try, where a SUBMIT with eight jobs
-  queued arrives two cycles before a channel 0 job ends (RD build at cycle
-  1,318,733, CS build at 1,170,017, seeds 45 and 54). Whether the model or
-  `lip_seq` is at fault is not known yet. The model takes a SUBMIT before the
-  records of the same cycle, so it cannot follow a SUBMIT into the slot of a
-  job that ends in that cycle, which the interface specification allows, and
-  that is the first thing to check.
-- The interface specification states the outcome of an UPDATE in the same
-  cycle as a pass start, and `doc/design.rst` that an UPDATE one cycle before
-  a start applies from the following pass. `test-top-update_start` accepts
-  the old or the new set one cycle before and in the start cycle, and only
-  the old set one cycle after. The widths of the `JOB_*_BASE_LO/HI` staging
-  registers and the read value of the write-only registers (`CMD`,
-  `DONE_POP`) are not given by the interface specification, so
-  `test-top-regmap` checks only their addresses and reset values.
+- `test-top-cs_update_grant` fails and is listed in `KNOWN_FAILING`. It aims
+  an UPDATE one cycle before, in and one cycle after the load grant of a
+  pass. The cycles before and after are reached, but the grant cycle of the
+  S3 load can only be aimed from the end of S2, and in the CS build the gap
+  from the last memory response of S2 to that load varies by about 40
+  cycles, so eight tries landed between 27 cycles early and 16 late (seed
+  76). Every data and wait check of the test passed (274). The RD test
+  reaches all three cycles, `test-seq` reaches them in both builds, and the
+  cut-off is proved by `seq_interlock`. The test also aims from internal
+  `lip_seq` signals, not from the ports alone.
+- A pass start now costs 29 cycles after its load grant, since the parameter
+  set is read from the slot RAM a row per cycle. A SUBMIT into an empty
+  queue cannot be followed by an accepted SUBMIT in the first cycle after
+  reset at the ports, because reset clears the staging bank, so that cycle
+  is tested at the unit level (`test-seq`) and the ports see the rejection.
+- `test-top-update_start` aims UPDATE at the cycles around a pass start and
+  accepts the old or the new set one cycle before and in the start cycle.
+  The interface specification now states the cut-off at the load grant,
+  29 cycles before a start, which `test-top-update_grant` and `test-seq`
+  check exactly. The widths of the `JOB_*_BASE_LO/HI` staging registers and
+  the read value of the write-only registers (`CMD`, `DONE_POP`) are not
+  given by the interface specification, so `test-top-regmap` checks only
+  their addresses and reset values.
 - `make test-top-large` (a 16,384 x 512 job after a 1,024 x 512 one) runs
   outside `make test` because it is too long for CI. It passes bit-exact
   at every pass of both jobs and took 50 minutes on the shared machine. Both
