@@ -82,3 +82,8 @@ export CORE_UTILIZATION ?= $(or $(PNR_UTIL_$(PNR_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Hold repair aims 20 ps above zero. It runs on the global-route parasitics,
+# and detailed routing moved the fast-corner hold slack of lip_route's
+# ct_wr_valid output by a few picoseconds, to -1.6 ps, after a repair to 0.
+export HOLD_SLACK_MARGIN = 20
