@@ -65,7 +65,9 @@ not built yet says so.
      - major
      - The ring length is a power of two and every count comparison is
        modulo 2^32.
-     - ``test-ingest``, ``test-seq``, ``test-top-ingest``
+     - ``test-ingest``, ``test-seq``, ``test-top-ingest`` (ring writes
+       across the wrap), ``test-top-chain`` (a job whose segment starts at
+       pulse 0xFFFFFF00)
    * - DR6
      - An RCMC shift slope on a 2^-32 grid picks a different interpolation
        phase than the float64 path for some samples, costing about 25 dB of
@@ -135,8 +137,9 @@ not built yet says so.
      - major
      - Memory lives in C behind the SystemVerilog timing model, scenes are
        preloaded, and simulation speed is reported.
-     - ``test-top-chain``, ``test-top-rate`` (speed printed), CI time on
-       six and on two cores in the README
+     - ``test-top-chain``, ``test-top-rate`` (speed printed), and the CI
+       time in the README, which does not yet show the suite within its
+       limit on two cores
    * - DR13
      - A job for a segment still being collected reads slots that ingest
        has not written yet.
@@ -187,7 +190,11 @@ not built yet says so.
      - The record store holds 16 records. SUBMIT is accepted only while the
        jobs queued or active plus the records waiting stay within 16, and is
        otherwise rejected with RECORD_FULL.
-     -
+     - ``test-top-nine_records`` and ``test-top-cs_nine_records`` (nine
+       records in one cycle), ``test-top-record_full`` and
+       ``test-top-cs_record_full`` (RECORD_FULL, then accepted after
+       DONE_POP), ``test-seq``, and the ``seq_records`` proof of
+       ``make formal`` (no record lost or duplicated, unbounded)
    * - DR15
      - SUBMIT into an empty queue is accepted, and in the next cycle the
        job's first pass-start load reads the slot before the copy has written
@@ -196,7 +203,11 @@ not built yet says so.
      - critical
      - The first load of a job is granted only after its SUBMIT copy has
        written its last row.
-     -
+     - ``test-top-submit_empty`` and ``test-top-cs_submit_empty`` (SUBMIT
+       into an empty queue and after a block reset with stale rows in the
+       slot RAM), ``test-seq`` (an accepted SUBMIT in the first cycle after
+       reset), ``load_after_submit_copy`` in ``lip_seq_chk`` in every
+       simulation, and the ``seq_interlock`` proof of ``make formal``
    * - DR16
      - An UPDATE arrives while a pass-start load runs, and its copy waits for
        the load. APB is not held, so firmware's next staging writes for
@@ -205,7 +216,11 @@ not built yet says so.
      - The APB access after an accepted SUBMIT or UPDATE is held until the
        copy has written its last row, including any wait for a load, within a
        stated bound.
-     -
+     - ``test-top-update_grant`` (staging writes right after an UPDATE
+       behind a load), ``test-top-copy_wait`` and ``test-top-cs_copy_wait``
+       (every wait equal to the specified cycles and at most 73),
+       ``copy_busy_while_owed`` and ``copy_busy_bounded`` in
+       ``lip_seq_chk`` and the port check in ``lip_csr_chk``
    * - DR17
      - ABORT of a channel lands during its job's first load. The job is
        treated as queued, so its slot is freed and a record written, while
@@ -215,7 +230,10 @@ not built yet says so.
      - A job is active from the grant of its first load. ABORT of a loading
        job cancels the load, and the job ends with no memory traffic and one
        record.
-     -
+     - ``test-top-abort_load`` and ``test-top-cs_abort_load`` (ABORT0 in
+       every cycle from one before a first-load grant to G + 28),
+       ``test-seq``, and the ``seq_queue`` proof of ``make formal``
+       (bounded, depth 16)
    * - DR18
      - An UPDATE accepted during a pass-start load waits and reaches only the
        pass after, while a model that applies it at the next pass start
@@ -223,4 +241,9 @@ not built yet says so.
      - minor
      - The cut-off is the cycle a load is granted. The specification states
        it and the model follows it.
-     -
+     - ``test-top-update_grant`` (UPDATE one cycle before, at and one
+       cycle after the load grant of pass D), ``test-seq`` in both builds
+       (also G + 1, G + 28 and G + 29), and the ``seq_interlock`` proof of
+       ``make formal``. ``test-top-cs_update_grant`` does not reach the
+       grant cycle of S3 and is a known issue, so the CS build relies on
+       ``test-seq`` here

@@ -249,6 +249,7 @@
 #define LIP_JOB_CTRL_HOLD_MASK        0x00080000u
 #define LIP_JOB_CTRL_FORMAT_SHIFT     20
 #define LIP_JOB_CTRL_FORMAT_MASK      0x00300000u
+/* LOOKS_RG and LOOKS_AZ hold the number of looks minus one */
 #define LIP_JOB_CTRL_LOOKS_RG_SHIFT   24
 #define LIP_JOB_CTRL_LOOKS_RG_MASK    0x07000000u
 #define LIP_JOB_CTRL_LOOKS_AZ_SHIFT   28
@@ -296,7 +297,7 @@
 #define LIP_STAT_LAST_VALID_SHIFT     0
 #define LIP_STAT_LAST_VALID_MASK      0x00000001u
 
-/* Slot status word flags, second word of each ring slot entry */
+/* Slot status flags, word 1 of the two-word record at CHn_STATUS_BASE + s * 8 */
 #define LIP_SLOT_ZERO_FILLED_SHIFT    0
 #define LIP_SLOT_ZERO_FILLED_MASK     0x00000001u
 #define LIP_SLOT_PADDED_SHIFT         1
