@@ -55,11 +55,12 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``. While it is low,
 ``s_apb_pready``, ``s0_axis_tready``, ``s1_axis_tready``, every
 ``m_axi_*valid``, ``m_axi_bready`` and ``m_axi_rready`` are low, so no port
-accepts or offers a transfer. Reset clears every control register (the job
-staging bank included), counter and status bit, the queue and the completion
-records. Memory contents, the
-spectrum store and the parameter rows of the queue slots are not cleared. In the first cycle after ``rst_n`` rises the block accepts an APB
-access and a stream beat.
+accepts or offers a transfer. Reset returns every control register (the job
+staging bank included) to its reset value, which is 0 unless the register
+tables give another, and clears every counter and status bit, the queue and
+the completion records. Memory contents, the spectrum store and the
+parameter rows of the queue slots are not cleared. In the first cycle after
+``rst_n`` rises the block accepts an APB access and a stream beat.
 
 The memory port cannot abandon a transfer, so ``rst_n`` must be asserted
 together with the reset of the AXI interconnect and memory behind ``m_axi_*``.
@@ -167,15 +168,15 @@ completed. When there is none, RP is the floor. Submission rejects a P0 behind
 RP, so every pending P0 lies less than 2^31 at or ahead of RP, and two of them
 are ordered by the sign of their difference modulo 2^32. The floor can pass a
 pending P0 (a firmware write, or the raw pass of an overlapping job), and that
-job keeps its pulses protected all the same. The floor is 0 after reset. It moves to P0 + N_p - L_sa of each job
-whose raw pass completes, and firmware can move it by writing
-``CHn_RELEASE``. Every move of the floor is forward only: a value v is taken
-when (v - floor) mod 2^32 < 2^31 and ignored otherwise. The new value reaches
-the overflow check a few cycles after the APB write completes, so a pulse
-header that arrives just after the write can still be checked against the old
-value. Firmware that must order a release against a pulse reads
-``CHn_RELEASE`` back first, because a read that returns the new value means
-the check uses it too.
+job keeps its pulses protected all the same. The floor is 0 after reset. It
+moves to P0 + N_p - L_sa of each job whose raw pass completes, and firmware
+can move it by writing ``CHn_RELEASE``. Every move of the floor is forward
+only: a value v is taken when (v - floor) mod 2^32 < 2^31 and ignored
+otherwise. The new value reaches the overflow check a few cycles after the APB
+write completes, so a pulse header that arrives just after the write can still
+be checked against the old value. Firmware that must order a release against a
+pulse reads ``CHn_RELEASE`` back first, because a read that returns the new
+value means the check uses it too.
 
 CS ring layout
 ^^^^^^^^^^^^^^
@@ -769,11 +770,11 @@ The sequencer asks for the load of a job's first pass once the job is the
 oldest in the queue, its SUBMIT copy is written and no job is active. It asks
 for the load of a later pass in the cycle after the previous pass completes,
 or after the request cycle of RESUME at a hold, and for the raw pass not
-before ingest has finished the segment. The load is granted in the cycle it is asked for unless a copy runs
-or waits then, and 47 cycles later at most (a SUBMIT copy and an UPDATE copy
-from one CMD write). The pass therefore starts 29 to 76 cycles after its load
-was asked for. A job is active from the grant of its first load, and
-``STATUS`` shows it as active from the next cycle.
+before ingest has finished the segment. The load is granted in the cycle it is
+asked for unless a copy runs or waits then, and 47 cycles later at most (a
+SUBMIT copy and an UPDATE copy from one CMD write). The pass therefore starts
+29 to 76 cycles after its load was asked for. A job is active from the grant
+of its first load, and ``STATUS`` shows it as active from the next cycle.
 
 The cut-off for UPDATE is the load grant. An UPDATE reaches the first pass
 start of its job whose load is granted after the UPDATE's request cycle. A
@@ -1004,8 +1005,9 @@ During the raw pass (A in the RD build, S1 in the CS build) the block
 correlates every raw sample with the sample of the same range cell one pulse
 earlier, so that firmware can estimate the Doppler centroid at the hold after
 that pass. The range line is cut into blocks of 64 cells, block b holding
-cells 64b to 64b + 63, which gives N_r/64 blocks per job. With x_p[r] = I + jQ the raw sample of pulse p and cell r, as read from
-the ring (zero-filled pulses included), each block gets the lag-one sum
+cells 64b to 64b + 63, which gives N_r/64 blocks per job. With x_p[r] = I + jQ
+the raw sample of pulse p and cell r, as read from the ring (zero-filled
+pulses included), each block gets the lag-one sum
 
 .. code-block:: text
 
