@@ -579,6 +579,12 @@ Job staging bank, written by firmware before SUBMIT:
      - JOB_GEO0 to JOB_GEO31
      - geometry words, defined in the arithmetic specification
 
+Every base is a 40-bit byte address, bits 31:0 in LO and bits 39:32 in
+bits 7:0 of HI, whose bits 31:8 read as 0. ``DONE_ERR_ADDR_HI`` has the same
+layout. ``JOB_P0``, ``JOB_OUT_STRIDE``, ``JOB_OUT_SCALE``, ``CHn_GAP_LIMIT``
+and ``CHn_DUP_WINDOW`` hold all 32 bits. A field narrower than its register
+keeps only its own bits, and the other bits read as 0.
+
 The staging bank is read-write and keeps its values after SUBMIT, so firmware
 only rewrites what changes from one job to the next. Ingest statistics, at
 0x200 for channel 0 and 0x280 for channel 1, are read-only:
@@ -705,6 +711,8 @@ first failing check gives the reason:
    * - RECORD_FULL
      - 13
      - the jobs queued or active plus the records waiting are fewer than 16
+
+An accepted SUBMIT or UPDATE reads REASON 0.
 
 The checks see the queue as it stands in the request cycle, which is the
 cycle after the access phase of the CMD write. A job that ends in the request
