@@ -21,7 +21,13 @@ module lip_gls_seq_chk_probe;
   longint unsigned raw_end_stamp = '1;
 endmodule
 
+// Load and copy strobes that the job-queue tests watch, held low
 module lip_gls_seq_probe;
+  logic load_req = 1'b0;
+  logic load_grant = 1'b0;
+  logic load_cancel = 1'b0;
+  logic copy_grant = 1'b0;
+  logic copy_last = 1'b0;
   lip_gls_seq_chk_probe u_seq_chk ();
 endmodule
 
