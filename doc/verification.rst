@@ -332,13 +332,12 @@ top-level testbenches.
        registers unchanged by writes, read-write registers keep exactly their
        field bits
 
-Every test in the table hits every cycle it aims at, and every test but
-``job_end`` and ``cs_job_end`` passes. Those two passed on their own branch
-and fail since the job-queue model of the formal work joined
-``lip_seq_chk``: its ``record_per_job`` assertion fires on the first try,
-when a SUBMIT with eight jobs queued arrives two cycles before a job ends.
-They are listed in ``KNOWN_FAILING`` until the model or ``lip_seq`` is
-found at fault. In
+Every test in the table hits every cycle it aims at and passes, except
+``cs_update_grant`` (see below). ``job_end`` and ``cs_job_end`` once failed
+on the ``record_per_job`` assertion of ``lip_seq_chk``, whose record model
+did not let a job that ends in the request cycle of a SUBMIT free its slot,
+as the meeting-point table requires. The model was corrected and both pass
+with their checks unchanged. In
 ``write_meet`` the memory model holds AW low from the AR of the first read
 that gets SLVERR until that read's first R beat is taken. Both digitizers
 stream at one sample per cycle, so ingest and corner-turn bursts are queued

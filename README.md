@@ -239,7 +239,7 @@ RD build, top level:
 | `test-top-submit_empty` | SUBMIT into an empty queue, and the first SUBMIT after a block reset with stale rows in the slot RAM; SUBMIT in the first cycle after reset | the first pass runs on the new set, every pass of the 256 x 256 job bit-exact; the first-cycle SUBMIT is rejected because reset clears the staging bank (115 checks) | |
 | `test-top-update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after a pass-start load grant, each followed at once by staging writes for another job | each pass on the set the cut-off rule gives, output pass equal to the model (125 checks) | |
 | `test-top-abort_load` | ABORT0 in every cycle from one before a first-load grant to G + 28 | one ABORTED record and no AR or AW each time; the queue usable after (472 checks) | |
-| `test-top-copy_wait` | APB reads and writes issued during SUBMIT and UPDATE copies, alone, together and behind a load | PREADY low for exactly the specified cycles (28, 19, 47, 44 and 45), never over 73, right data after (49 checks) | at most 73 cycles |
+| `test-top-copy_wait` | APB reads and writes issued during SUBMIT and UPDATE copies, alone, together and behind a load | PREADY low for exactly the specified cycles (28 after SUBMIT, 19 after UPDATE, 47 after both, 44 behind a load, 0 where no copy runs), never over 73, right data after (49 checks) | at most 73 cycles |
 | `test-top-reset_copy` | QUIESCE and a block reset during a SUBMIT copy, then a normal job | queue and records empty after the reset; the next job bit-exact at every pass (44 checks) | |
 | `test-top-release_raw_end` | `CH0_RELEASE` write in the cycle the raw pass of a held job completes, once behind and once beyond the floor | `CH0_RELEASE` reads the further of the two values | |
 | `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
@@ -251,7 +251,7 @@ RD build, top level:
 | `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
 | `test-top-read_error` | channel 1 job after a read error stopped the channel 0 job | bit-exact at every pass | |
 | `test-top-abort_reads` | reads outstanding (AR minus last R beats) when ABORT0 lands in pass B while channel 1 ingests | 128; the channel 1 job bit-exact at every pass | at least 128 |
-| top tests | reads in flight at most, 2,048 x 2,048 runs | 229 | at least 128 |
+| `test-top-point2k`, `test-top-random2k` | reads in flight at most (the "reads in flight" figure each run prints) | 229 | at least 128 |
 
 CS build, top level:
 
@@ -461,8 +461,10 @@ not finished, so this tree is not a release.
   top-level test instrumented (`COV_TOP_ALL=1`) the suite took 110 minutes on
   the shared machine without the 2,048 x 2,048 runs.
 - Formal. The queue order proof of `lip_seq` is bounded at 16 cycles, which
-  reaches a full queue with jobs of both channels and ABORT of either
-  channel, but no job gets past its first pass in it. The record and
+  reaches the first pass of a job and the load of its second, but neither a
+  full queue nor a job's later passes. A full queue meeting a job end is
+  covered by the unbounded record proof and shown reached in simulation by
+  `test-top-job_end`. The record and
   interlock proofs are unbounded but run with two slot rows and free RAM
   contents, so the contents of the active bank are checked in simulation
   only (by `lip_seq_chk` at every pass start). Only the RD sequencer is
