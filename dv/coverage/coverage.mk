@@ -67,6 +67,8 @@ TOP_TESTS := $$(filter-out test-top-$(1),$$(TOP_TESTS)) test-top-cov-$(1)
 test-top-cov-$(1): $(COV_TB_BIN)
 	cd $(COV_TB_BUILD) && set -o pipefail && \
 		$(COV_TB_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) | tee $(1).log
+	@grep -q "^$(1): [1-9][0-9]* passed, 0 failed" $(COV_TB_BUILD)/$(1).log \
+		|| { echo "test-top-cov-$(1): no passing summary line"; exit 1; }
 endef
 
 $(foreach test,$(COV_TOP_TESTS),$(eval $(call COV_TB_TEST,$(word 1,$(subst :, ,$(test))),$(word 2,$(subst :, ,$(test))))))

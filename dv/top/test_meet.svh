@@ -200,10 +200,12 @@ task test_update_start();
       tb_chain_update(int'(job.geo[3]), int'(job.geo[4]), second_start);
       new_mismatches = tb_chain_pass(Build == 0 ? 6 : 10, 1);
     end
-    if (hit_output == 3)
+    // The cut-off is the load grant, 29 cycles ahead of the start, so an
+    // UPDATE in any aimed cycle comes after it
+    if (hit_output inside {[1:3]})
       check(old_mismatches == 0, $sformatf(
-            "UPDATE one cycle after the output pass start was used by it (%0d words differ)",
-            old_mismatches));
+            "UPDATE at entry %0d of the output pass start was used by it (%0d words differ)",
+            hit_output, old_mismatches));
     else
       check(old_mismatches == 0 || new_mismatches == 0, $sformatf(
             "output pass matches neither update (%0d and %0d words differ)",

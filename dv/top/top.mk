@@ -66,6 +66,8 @@ TOP_TESTS += test-top-$(1)
 test-top-$(1): $(TB_BIN)
 	cd $(TB_BUILD) && set -o pipefail && \
 		$(TB_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) $(3) | tee $(1).log
+	@grep -q "^$(1): [1-9][0-9]* passed, 0 failed" $(TB_BUILD)/$(1).log \
+		|| { echo "test-top-$(1): no passing summary line"; exit 1; }
 endef
 
 $(eval $(call TB_TEST,regs,11))
@@ -132,6 +134,8 @@ TOP_TESTS += test-top-$(1)
 test-top-$(1): $(TB_CS_BIN)
 	cd $(TB_CS_BUILD) && set -o pipefail && \
 		$(TB_CS_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) $(3) | tee $(1).log
+	@grep -q "^$(1): [1-9][0-9]* passed, 0 failed" $(TB_CS_BUILD)/$(1).log \
+		|| { echo "test-top-$(1): no passing summary line"; exit 1; }
 endef
 
 $(eval $(call TB_CS_TEST,cs_ingest,21))
