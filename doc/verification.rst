@@ -292,8 +292,8 @@ top-level testbenches.
      - UPDATE of AZ_START one cycle before, in and one cycle after the start
        of pass C (S2) and of pass D (S3), one job per offset
      - pass C (S2) equals the model; pass D (S3) equals the model with the
-       first or the second AZ_START, and with the first one when the UPDATE
-       came after the start
+       first AZ_START in all three cycles, because the cut-off is the load
+       grant 29 cycles before the start
    * - ``release_raw_end``, ``cs_release_raw_end``
      - ``CH0_RELEASE`` write in the cycle the raw pass of a held job completes,
        once behind and once beyond P0 + N_p - L_sa

@@ -55,8 +55,9 @@ function void regmap_rows(ref tb_map_row_t rows[$]);
       "JOB_AUX_BASE_LO", "JOB_AUX_BASE_HI"
   };
   logic [31:0] job_writable[20] = '{
-      32'h773F_FFFF, 32'hFF, 32'h7FFF, 32'h7FFF, 32'h3FFF, 32'hFFFF_FFFF, 0, 0, 0, 0,
-      32'hFFFF_FFFF, 0, 0, 0, 0, 0, 0, 32'hFFFF_FFFF, 0, 0
+      32'h773F_FFFF, 32'hFF, 32'h7FFF, 32'h7FFF, 32'h3FFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFF,
+      32'hFFFF_FFFF, 32'hFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFF, 32'hFFFF_FFFF, 32'hFF,
+      32'hFFFF_FFFF, 32'hFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFF
   };
 
   rows = '{

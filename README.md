@@ -232,7 +232,7 @@ RD build, top level:
 | `test-top-power8x1` | the same with 8 x 1 looks | bit-exact, 44 rows of 296 pixels, 3,619 saturated in uint16 | |
 | `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 352 rows of 37 pixels, 3,145 saturated in uint16 | |
 | `test-top-update_pass` | 512 x 512 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
-| `test-top-update_start` | UPDATE of `AZ_START` one cycle before, in and one cycle after the start of passes C and D, each cycle shown hit by the counters in `lip_seq_chk` | pass C equal to the model; pass D equal to the model with the first or the second `AZ_START`, and with the first one when the UPDATE came after the start | |
+| `test-top-update_start` | UPDATE of `AZ_START` one cycle before, in and one cycle after the start of passes C and D, each cycle shown hit by the counters in `lip_seq_chk` | pass C equal to the model; pass D equal to the model with the first `AZ_START` in all three aimed cycles, since each comes after the load grant | |
 | `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | 107 checks passed; the ended job's slot taken by the SUBMIT | |
 | `test-top-nine_records` | eight jobs queued, one CMD write with SUBMIT, ABORT0 and ABORT1 whose request cycle is the cycle the active job ends | nine records in one cycle in the specified order, the new job in the ended job's slot, none lost (154 checks) | |
 | `test-top-record_full` | records left unread until SUBMIT is refused, then DONE_POP and the same SUBMIT | RECORD_FULL with the queue unchanged, then accepted (94 checks) | |
@@ -489,14 +489,9 @@ not finished, so this tree is not a release.
   queue cannot be followed by an accepted SUBMIT in the first cycle after
   reset at the ports, because reset clears the staging bank, so that cycle
   is tested at the unit level (`test-seq`) and the ports see the rejection.
-- `test-top-update_start` aims UPDATE at the cycles around a pass start and
-  accepts the old or the new set one cycle before and in the start cycle.
-  The interface specification now states the cut-off at the load grant,
-  29 cycles before a start, which `test-top-update_grant` and `test-seq`
-  check exactly. The widths of the `JOB_*_BASE_LO/HI` staging registers and
-  the read value of the write-only registers (`CMD`, `DONE_POP`) are not
+- The read value of the write-only registers (`CMD`, `DONE_POP`) is not
   given by the interface specification, so `test-top-regmap` checks only
-  their addresses and reset values.
+  their addresses.
 - `make test-top-large` (a 16,384 x 512 job after a 1,024 x 512 one) runs
   outside `make test` because it is too long for CI. It passes bit-exact
   at every pass of both jobs and took 50 minutes on the shared machine. Both
