@@ -168,8 +168,33 @@ module tb_axi_mem
     return aw_queue.size() + b_queue.size() + r_queue.size() + (w_beat != 0 ? 1 : 0);
   endfunction
 
+  // Stalls and latencies come from $urandom, or after timing_restart from
+  // a generator of the memory's own, so that a test can run the same
+  // timing again from a cycle it chooses. timing_release goes back to
+  // $urandom.
+  bit own_timing;
+  longint unsigned timing_state;
+
+  function automatic void timing_restart(longint unsigned seed);
+    own_timing = 1;
+    timing_state = seed != 0 ? seed : 64'h9E37_79B9_7F4A_7C15;
+  endfunction
+
+  function automatic void timing_release();
+    own_timing = 0;
+  endfunction
+
+  // As $urandom_range(high, low)
+  function automatic int draw(int high, int low);
+    if (!own_timing) return $urandom_range(high, low);
+    timing_state ^= timing_state << 13;
+    timing_state ^= timing_state >> 7;
+    timing_state ^= timing_state << 17;
+    return low + int'(timing_state % 64'(high - low + 1));
+  endfunction
+
   function automatic bit stall(int pct);
-    return pct > 0 && $urandom_range(99) < pct;
+    return pct > 0 && draw(99, 0) < pct;
   endfunction
 
   function automatic logic [1:0] response_for(longint first, longint last, bit is_write);
@@ -301,7 +326,7 @@ module tb_axi_mem
         w_beat++;
         if (w_beat == entry.beats) begin
           void'(aw_queue.pop_front());
-          entry.due = cycle + $urandom_range(20, 2);
+          entry.due = cycle + draw(20, 2);
           b_queue.push_back(entry);
           w_beat = 0;
         end
@@ -348,7 +373,7 @@ module tb_axi_mem
                 b_queue, entry.address, entry.last_byte
             )))
           violation($sformatf("read at %h overlaps a write in flight", araddr));
-        entry.due = cycle + $urandom_range(latency_max, latency_min);
+        entry.due = cycle + draw(latency_max, latency_min);
         if (entry.due < last_r_due) entry.due = last_r_due;
         last_r_due = entry.due;
         for (int beat = 0; beat < entry.beats; beat++) begin

@@ -607,6 +607,17 @@ task test_update_grant();
       command("UPDATE");
     end else begin
       command("RESUME");
+
+      // The end of the pass need not follow its last response. In the CS
+      // build the end of S2 is set by its pipeline, whose last line is
+      // still in the FFTs after its valid cells are written, so the gap
+      // from the last response to the load moved with the memory's random
+      // latencies and stalls by tens of cycles from try to try. Every try
+      // aimed at the load's own cycle therefore runs this pass on the same
+      // memory timing, restarted from one seed in the same cycle after
+      // RESUME, and the delay measured in one try holds for the next.
+      @(negedge clk);
+      mem.timing_restart(64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'd1);
       total = base_ct + (Build == 0 ? 3 * beats(longint'(job.valid_cells()) * job.pulses() * 8) :
                          beats(longint'(job.range_cells()) * job.pulses() * 8) +
                          beats(longint'(job.valid_cells()) * job.pulses() * 8));
@@ -631,6 +642,7 @@ task test_update_grant();
     check(get("UPDATE_RESULT.DONE", result) == 1 && get("UPDATE_RESULT.OK", result) == 1,
           $sformatf("UPDATE_RESULT 0x%08h", result));
     wait_job(job.tag, 2_000_000, record);
+    mem.timing_release();
 
     // The cut-off: a load granted after the request cycle takes the update
     ask = load_ask_cycle;
