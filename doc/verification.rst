@@ -410,8 +410,12 @@ boundary under STEP, and after the job for a pass that runs without a hold.
        followed at once by the staging writes of another job. From the hold
        before the output pass, UPDATE and RESUME in one CMD write give one
        cycle before and UPDATE right after RESUME one cycle after; the
-       load's own cycle is aimed from the last B response of the pass
-       before, which runs without a hold, and retried
+       load's own cycle is aimed from the last memory response of the pass
+       before, which runs without a hold, and retried with the delay
+       corrected by the offset measured. Each of these tries runs that pass
+       on the memory model's timing restarted from one seed in the same
+       cycle after RESUME, so they are alike and the offset of one holds
+       for the next
      - passes before it equal to the model at their holds; the output pass
        equal to the model with the new AZ_START when the request came before
        the load, else with the old one; the first staging write waits 19,
@@ -446,15 +450,19 @@ boundary under STEP, and after the job for a pass that runs without a hold.
      - ``seq_reset_in_copy``
 
 All these tests were run on the final RTL of the change with the seeds in
-``dv/top/top.mk``. Every one passes in both builds except
-``cs_update_grant``, which fails its last check only: in the CS build the
-distance from the last memory response of S2 to the load of S3 varies by
-about 40 cycles from job to job, so the eight tries aimed at the load's own
-cycle landed between 27 cycles before and 16 after it and never on it.
-Its tries one cycle before and one cycle after the load, from the hold,
-hit and passed, and every data and wait check of every try passed.
-``nine_records`` and ``cs_nine_records`` reached the job end on the third
-try, ``update_grant`` the load's own cycle on the fourth, and
+``dv/top/top.mk``. Every one passes in both builds. ``cs_update_grant``
+failed its last check until the tries aimed at the load's own cycle ran the
+pass before on restarted memory timing. The end of S2 is set by its
+pipeline, whose last line still passes its cells past the valid ones after
+these are written, so the distance from the last memory response of S2 to
+the load of S3 followed the memory's random timing (6 to 29 cycles in eight
+tries with seed 76) while the distance from the load grant of S2 to the
+cycle the load of S3 was asked for stayed at 67,289 cycles, and the eight
+tries landed between 27 cycles before and 16 after the load. It now measures 13 cycles early on its first
+try aimed at the load and hits the load's own cycle on the second (113
+checks). ``nine_records`` and ``cs_nine_records`` reached the job end on
+the third try, ``update_grant`` the load's own cycle on the fourth (the
+second aimed at it, after 2 cycles early; 125 checks), and
 ``abort_load`` and ``cs_abort_load`` every offset from -1 to 28 on the first
 try after one calibration try.
 

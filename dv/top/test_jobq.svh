@@ -609,10 +609,10 @@ task test_update_grant();
       command("RESUME");
 
       // The end of the pass need not follow its last response. In the CS
-      // build the end of S2 is set by its pipeline, whose last line is
-      // still in the FFTs after its valid cells are written, so the gap
-      // from the last response to the load moved with the memory's random
-      // latencies and stalls by tens of cycles from try to try. Every try
+      // build the end of S2 is set by its pipeline, whose last line still
+      // passes its cells past the valid ones after the valid cells are
+      // written, so the gap from the last response to the load moved with
+      // the memory's random timing by up to 23 cycles. Every try
       // aimed at the load's own cycle therefore runs this pass on the same
       // memory timing, restarted from one seed in the same cycle after
       // RESUME, and the delay measured in one try holds for the next.
