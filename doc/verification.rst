@@ -332,8 +332,7 @@ top-level testbenches.
        registers unchanged by writes, read-write registers keep exactly their
        field bits
 
-Every test in the table hits every cycle it aims at and passes, except
-``cs_update_grant`` (see below). ``job_end`` and ``cs_job_end`` once failed
+Every test in the table hits every cycle it aims at and passes. ``job_end`` and ``cs_job_end`` once failed
 on the ``record_per_job`` assertion of ``lip_seq_chk``, whose record model
 did not let a job that ends in the request cycle of a SUBMIT free its slot,
 as the meeting-point table requires. The model was corrected and both pass
@@ -457,8 +456,8 @@ these are written, so the distance from the last memory response of S2 to
 the load of S3 followed the memory's random timing (6 to 29 cycles in eight
 tries with seed 76) while the distance from the load grant of S2 to the
 cycle the load of S3 was asked for stayed at 67,289 cycles, and the eight
-tries landed between 27 cycles before and 16 after the load. It now measures 13 cycles early on its first
-try aimed at the load and hits the load's own cycle on the second (113
+tries landed between 27 cycles before and 16 after the load. It now
+measures 13 cycles early on its first try aimed at the load and hits the load's own cycle on the second (113
 checks). ``nine_records`` and ``cs_nine_records`` reached the job end on
 the third try, ``update_grant`` the load's own cycle on the fourth (the
 second aimed at it, after 2 cycles early; 125 checks), and
