@@ -270,10 +270,11 @@ taps, three multiply lanes), one copy stands for all of them.
      - ``lip_fft_stage`` with its delay line
      - ``LOG2_N`` 10, ``M`` 8 (the largest stage with a twiddle multiply)
    * - ``rcmc_mul``
-     - four ``lip_cmul_real`` tap multipliers of one interpolation lane
+     - ``lip_rcmc_mul``, four tap multipliers of one interpolation lane
      - ``TAPS`` 4 (the lane has eight)
    * - ``rcmc_sum``
-     - the adder tree of one interpolation lane, 14 ``lip_fp_add``
+     - ``lip_rcmc_sum``, the adder tree of one interpolation lane (14
+       ``lip_fp_add``)
      - (none)
    * - ``phgen_geo``
      - ``lip_phgen_geo``, one geometry engine
@@ -297,9 +298,8 @@ taps, three multiply lanes), one copy stands for all of them.
      - ``WINDOW`` 1
 
 The whole interpolation lane (``rcmc_lane``, 98,960 cells) is above the
-limit, so it is taken as its two halves. ``rcmc_sum`` repeats the adder tree of ``lip_rcmc_fir`` from its
-``lip_fp_add`` instances, in the same order, because the tree is not a
-module of its own. ``ingest_cs_chan`` reuses the wrapper of
+limit, so it is taken as its two halves, the two modules that
+``lip_rcmc_fir`` instantiates. ``ingest_cs_chan`` reuses the wrapper of
 ``ingest_chan`` with ``BUILD`` set (``PNR_WRAP_ingest_cs_chan`` in
 ``config.mk``).
 

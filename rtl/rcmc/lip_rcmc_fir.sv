@@ -10,74 +10,21 @@ module lip_rcmc_fir
     output cplx_t y
 );
 
-  cplx_t product [  INTERP_TAPS];
-  cplx_t pair_sum[INTERP_TAPS/2];
-  cplx_t quad_sum[INTERP_TAPS/4];
+  cplx_t product[INTERP_TAPS];
 
-  // Products
-  for (genvar tap = 0; tap < INTERP_TAPS; tap++) begin : g_tap
-    lip_cmul_real u_mul (
-        .clk(clk),
-        .en (en),
-        .x  (x[tap]),
-        .w  (coef[tap]),
-        .y  (product[tap])
-    );
-  end
-
-  // (p0 + p1), (p2 + p3), (p4 + p5), (p6 + p7)
-  for (genvar pair = 0; pair < INTERP_TAPS / 2; pair++) begin : g_pair
-    lip_fp_add u_add_re (
-        .clk(clk),
-        .en (en),
-        .a  (product[2*pair].re),
-        .b  (product[2*pair+1].re),
-        .sum(pair_sum[pair].re)
-    );
-
-    lip_fp_add u_add_im (
-        .clk(clk),
-        .en (en),
-        .a  (product[2*pair].im),
-        .b  (product[2*pair+1].im),
-        .sum(pair_sum[pair].im)
-    );
-  end
-
-  // Pairs of pairs
-  for (genvar quad = 0; quad < INTERP_TAPS / 4; quad++) begin : g_quad
-    lip_fp_add u_add_re (
-        .clk(clk),
-        .en (en),
-        .a  (pair_sum[2*quad].re),
-        .b  (pair_sum[2*quad+1].re),
-        .sum(quad_sum[quad].re)
-    );
-
-    lip_fp_add u_add_im (
-        .clk(clk),
-        .en (en),
-        .a  (pair_sum[2*quad].im),
-        .b  (pair_sum[2*quad+1].im),
-        .sum(quad_sum[quad].im)
-    );
-  end
-
-  // Final sum
-  lip_fp_add u_add_re (
-      .clk(clk),
-      .en (en),
-      .a  (quad_sum[0].re),
-      .b  (quad_sum[1].re),
-      .sum(y.re)
+  lip_rcmc_mul u_mul (
+      .clk    (clk),
+      .en     (en),
+      .x      (x),
+      .coef   (coef),
+      .product(product)
   );
 
-  lip_fp_add u_add_im (
-      .clk(clk),
-      .en (en),
-      .a  (quad_sum[0].im),
-      .b  (quad_sum[1].im),
-      .sum(y.im)
+  lip_rcmc_sum u_sum (
+      .clk    (clk),
+      .en     (en),
+      .product(product),
+      .y      (y)
   );
 
 endmodule

@@ -1,5 +1,4 @@
-// Adder tree of one lip_rcmc interpolation lane, for the layout flow. The
-// instances and their order are those of lip_rcmc_fir.
+// Adder tree of one lip_rcmc interpolation lane with packed ports, for the layout flow
 module lip_rcmc_sum_pnr
   import lip_pkg::*;
   import lip_interp_pkg::*;
@@ -10,62 +9,17 @@ module lip_rcmc_sum_pnr
     output cplx_t y
 );
 
-  cplx_t pair_sum[INTERP_TAPS/2];
-  cplx_t quad_sum[INTERP_TAPS/4];
+  cplx_t tap_product[INTERP_TAPS];
 
-  // Pairs
-  for (genvar pair = 0; pair < INTERP_TAPS / 2; pair++) begin : g_pair
-    lip_fp_add u_add_re (
-        .clk(clk),
-        .en (en),
-        .a  (product[2*pair].re),
-        .b  (product[2*pair+1].re),
-        .sum(pair_sum[pair].re)
-    );
-
-    lip_fp_add u_add_im (
-        .clk(clk),
-        .en (en),
-        .a  (product[2*pair].im),
-        .b  (product[2*pair+1].im),
-        .sum(pair_sum[pair].im)
-    );
+  for (genvar tap = 0; tap < INTERP_TAPS; tap++) begin : g_tap
+    assign tap_product[tap] = product[tap];
   end
 
-  // Pairs of pairs
-  for (genvar quad = 0; quad < INTERP_TAPS / 4; quad++) begin : g_quad
-    lip_fp_add u_add_re (
-        .clk(clk),
-        .en (en),
-        .a  (pair_sum[2*quad].re),
-        .b  (pair_sum[2*quad+1].re),
-        .sum(quad_sum[quad].re)
-    );
-
-    lip_fp_add u_add_im (
-        .clk(clk),
-        .en (en),
-        .a  (pair_sum[2*quad].im),
-        .b  (pair_sum[2*quad+1].im),
-        .sum(quad_sum[quad].im)
-    );
-  end
-
-  // Final sum
-  lip_fp_add u_add_re (
+  lip_rcmc_sum u_sum (
       .clk(clk),
-      .en (en),
-      .a  (quad_sum[0].re),
-      .b  (quad_sum[1].re),
-      .sum(y.re)
-  );
-
-  lip_fp_add u_add_im (
-      .clk(clk),
-      .en (en),
-      .a  (quad_sum[0].im),
-      .b  (quad_sum[1].im),
-      .sum(y.im)
+      .en(en),
+      .product(tap_product),
+      .y(y)
   );
 
 endmodule
