@@ -32,13 +32,15 @@ synth-phgen: $(PHGEN_SYN_LIBS)
 			"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"; \
 	done
 
-# One chirp scaling geometry engine of the CS build
+# One chirp scaling geometry engine of the CS build, through its layout
+# wrapper. The engine has no size parameter, and the LOG2_N that synth.tcl
+# passes is ignored.
 synth-phgen-cs: $(PHGEN_SYN_LIBS)
 	@dir=$(PHGEN_SYN_DIR)/cs-geo; mkdir -p $$dir; \
-	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_syn \
-		SYN_WRAPPER=syn/phgen/lip_phgen_cs_geo_syn.sv SYN_FLISTS=rtl/phgen/files.f \
+	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_pnr \
+		SYN_WRAPPER=syn/pnr/wrap/lip_phgen_cs_geo_pnr.sv SYN_FLISTS=rtl/phgen/files.f \
 		yosys -q -l $$dir/yosys.log -c syn/phgen/synth.tcl || exit 1; \
-	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_syn \
+	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_pnr \
 		sta -no_init -exit syn/phgen/sta.tcl > $$dir/timing.txt || exit 1; \
 	echo "lip_phgen_cs_geo: $$(grep -m1 'worst slack' $$dir/timing.txt) ps," \
 		"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"

@@ -1,4 +1,4 @@
-// One CS geometry engine, for the layout flow
+// One CS geometry engine with flat ports, for the layout flow and synth-phgen-cs
 module lip_phgen_cs_geo_pnr
   import lip_pkg::*;
   import lip_phgen_cs_pkg::*;
