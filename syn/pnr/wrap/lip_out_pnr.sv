@@ -32,7 +32,8 @@ module lip_out_pnr
     input resp_t wr_b_resp,
 
     output logic busy,
-    output logic [1:0] evt_nonfinite
+    output logic [1:0] evt_nonfinite,
+    output logic evt_out_sat
 );
 
   lip_pass_if pass ();
@@ -62,6 +63,7 @@ module lip_out_pnr
 
   lip_evt_if evt ();
   assign evt_nonfinite = evt.nonfinite;
+  assign evt_out_sat = evt.out_sat;
 
   lip_out #(
       .LOG2_N(LOG2_N)
