@@ -183,10 +183,11 @@ $(BUILD_DIR)/gls-unit-%/gates.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.
 		GLS_CELL_LIBS="$(SYNTH_LIBS)" /usr/bin/time -f "gls-unit-$*: flattening took %e s, %M kB" \
 		yosys -q -l $(@D)/unit.log -c syn/pnr/gls/unit.tcl
 
-$(BUILD_DIR)/gls-unit-%/obj/Vtb.mk: $(BUILD_DIR)/gls-unit-%/gates.v syn/pnr/gls/lip_%_gls.sv
+$(BUILD_DIR)/gls-unit-%/obj/Vtb.mk: $(BUILD_DIR)/gls-unit-%/gates.v syn/pnr/gls/lip_%_gls.sv syn/pnr/gls/lip_gls_size_check.sv
 	/usr/bin/time -f "gls-unit-$*: Verilator took %e s, %M kB" $(VERILATOR) $(GLS_TB_VFLAGS) \
 		-CFLAGS $(GLS_UNIT_OPT) -DGLS_UNIT_LOG2_N=$(GLS_UNIT_LOG2_N_$*) -Mdir $(@D) --prefix Vtb -o ../Vtb \
 		$(GLS_MACROS) $(BUILD_DIR)/gls-unit-$*/gates.v $(GLS_UNIT_TB_$*) syn/pnr/gls/lip_$*_gls.sv \
+		syn/pnr/gls/lip_gls_size_check.sv \
 		> $(BUILD_DIR)/gls-unit-$*/build.log
 
 $(BUILD_DIR)/gls-unit-%/Vtb: $(BUILD_DIR)/gls-unit-%/obj/Vtb.mk

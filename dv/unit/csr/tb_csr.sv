@@ -1,4 +1,6 @@
 // lip_csr unit testbench
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_csr;
   import lip_pkg::*;
 
@@ -931,29 +933,14 @@ module tb_csr;
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = 64'd14_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (failed != 0)) begin
-      $display("tb_csr: %0d passed, %0d failed", passed, failed);
-      $fatal(1, "tb_csr: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("tb_csr: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_csr: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("tb_csr: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME ("tb_csr"),
+      .LIMIT(64'd14_000)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (passed),
+      .failed     (failed),
+      .case_failed(1'b0)
+  );
 
 endmodule

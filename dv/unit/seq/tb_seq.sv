@@ -1,4 +1,6 @@
 // lip_seq unit testbench, for the pass program of either build
+`include "dv/unit/common/tb_watchdog.svh"
+
 module tb_seq #(
     parameter int BUILD = BUILD_RD
 );
@@ -319,22 +321,42 @@ module tb_seq #(
     check({what, " reason"}, job.submit_reason, expected);
     check({what, " ok"}, job.submit_ok, expected == RSN_OK);
     check({what, " copy only when accepted"}, job.copy_busy, expected == RSN_OK);
-    if (job.submit_ok) begin
-      model_job_t entry;
-      entry.prm  = prm;
-      entry.slot = job.submit_slot;
-      entry.ends_before = slot_ends[entry.slot];
-      entry.next = P_FIRST;
-      foreach (queue[i]) begin
-        if (queue[i].slot == entry.slot) begin
-          failed++;
-          $display("FAIL %s: slot %0d already holds a job", what, entry.slot);
-        end
-      end
-      queue.push_back(entry);
-      update_rp();
-    end
+    if (job.submit_ok) queue_job(prm, what);
     wait_copy(what);
+  endtask
+
+  // The model's entry for a job accepted in this cycle, in the slot the DUT chose
+  function automatic model_job_t accepted_job(job_prm_t prm);
+    model_job_t entry;
+    entry.prm = prm;
+    entry.slot = job.submit_slot;
+    entry.ends_before = slot_ends[entry.slot];
+    entry.next = P_FIRST;
+    return entry;
+  endfunction
+
+  function automatic void queue_job(job_prm_t prm, string what);
+    model_job_t entry;
+    entry = accepted_job(prm);
+    foreach (queue[i]) begin
+      if (queue[i].slot == entry.slot) begin
+        failed++;
+        $display("FAIL %s: slot %0d already holds a job", what, entry.slot);
+      end
+    end
+    queue.push_back(entry);
+    update_rp();
+  endfunction
+
+  // UPDATE of the head job with a staged set, and what the model expects of it
+  task automatic request_update(job_prm_t staged);
+    stage_bank = staged;
+    job.update_slot = queue[0].slot;
+    job.update = 1'b1;
+    queue[0].update_open = 1;
+    queue[0].update_cycle = cycle;
+    queue[0].geo_new = staged.geo;
+    queue[0].az_new = staged.az_start;
   endtask
 
   // The APB hold: nothing changes the staging bank while a copy runs. The
@@ -732,13 +754,7 @@ module tb_seq #(
       for (int i = 0; i < GEO_WORDS; i++) staged.geo[i] = $urandom;
       staged.az_start = 14'd77;
       @(negedge clk);
-      stage_bank = staged;
-      job.update_slot = queue[0].slot;
-      job.update = 1'b1;
-      queue[0].update_open = 1;
-      queue[0].update_cycle = cycle;
-      queue[0].geo_new = staged.geo;
-      queue[0].az_new = staged.az_start;
+      request_update(staged);
       @(negedge clk);
       job.update = 1'b0;
       check("update while held", job.update_ok, 1);
@@ -801,13 +817,7 @@ module tb_seq #(
       staged.p0 = 32'hFFFF_0000;
       staged.out_scale = $urandom;
       staged.work_base = 40'h77_0000_0000;
-      stage_bank = staged;
-      job.update_slot = queue[0].slot;
-      job.update = 1'b1;
-      queue[0].update_open = 1;
-      queue[0].update_cycle = cycle;
-      queue[0].geo_new = staged.geo;
-      queue[0].az_new = staged.az_start;
+      request_update(staged);
       @(negedge clk);
       job.update = 1'b0;
       check("update ok", job.update_ok, 1);
@@ -841,13 +851,7 @@ module tb_seq #(
       staged.az_start = 14'($urandom_range(0, 511));
       staged.p0 = 32'hFFFF_0000;
       staged.work_base = 40'h77_0000_0000;
-      stage_bank = staged;
-      job.update_slot = queue[0].slot;
-      job.update = 1'b1;
-      queue[0].update_open = 1;
-      queue[0].update_cycle = cycle;
-      queue[0].geo_new = staged.geo;
-      queue[0].az_new = staged.az_start;
+      request_update(staged);
       @(negedge clk);
       job.update = 1'b0;
       check($sformatf("update at G + %0d ok", grant_offsets[n]), job.update_ok, 1);
@@ -1173,18 +1177,11 @@ module tb_seq #(
     job.abort = '0;
     check("SUBMIT takes the ended job's slot", job.submit_ok, 1);
     check("new job in the ended job's slot", job.submit_slot, ended_slot);
-    begin
-      model_job_t entry;
-      entry.prm = late;
-      entry.slot = job.submit_slot;
-      entry.ends_before = slot_ends[entry.slot];
-      entry.next = P_FIRST;
-      push_record(queue[0], 0, '0, '0);
-      for (int i = 1; i < queue.size(); i++) push_record(queue[i], 1, '0, '0);
-      push_record(entry, 1, '0, '0);
-      queue.delete();
-      update_rp();
-    end
+    push_record(queue[0], 0, '0, '0);
+    for (int i = 1; i < queue.size(); i++) push_record(queue[i], 1, '0, '0);
+    push_record(accepted_job(late), 1, '0, '0);
+    queue.delete();
+    update_rp();
     wait_copy("nine records");
     check("queue empty after both aborts", job.queue_count, 0);
     check("nine records from one cycle", job.rec_count, 9);
@@ -1259,15 +1256,7 @@ module tb_seq #(
       job.submit = 1'b0;
       job.resume = 1'b0;
       check("SUBMIT next to a load ok", job.submit_ok, 1);
-      begin
-        model_job_t entry;
-        entry.prm = stage_bank;
-        entry.slot = job.submit_slot;
-        entry.ends_before = slot_ends[entry.slot];
-        entry.next = P_FIRST;
-        queue.push_back(entry);
-        update_rp();
-      end
+      queue_job(stage_bank, "SUBMIT next to a load");
       wait_copy("SUBMIT next to a load");
       wait_cycles(30);
       if (variant == 0) begin
@@ -1309,26 +1298,13 @@ module tb_seq #(
       stage_bank = staged;
       @(negedge clk);
       job.submit = 1'b1;
-      job.update = 1'b1;
-      job.update_slot = queue[0].slot;
-      queue[0].update_open = 1;
-      queue[0].update_cycle = cycle;
-      queue[0].geo_new = staged.geo;
-      queue[0].az_new = staged.az_start;
+      request_update(staged);
       @(negedge clk);
       job.submit = 1'b0;
       job.update = 1'b0;
       check("two-copy SUBMIT ok", job.submit_ok, 1);
       check("two-copy UPDATE ok", job.update_ok, 1);
-      begin
-        model_job_t entry;
-        entry.prm = staged;
-        entry.slot = job.submit_slot;
-      entry.ends_before = slot_ends[entry.slot];
-        entry.next = P_FIRST;
-        queue.push_back(entry);
-        update_rp();
-      end
+      queue_job(staged, "two-copy SUBMIT");
       wait_copy("two copies");
       expect_true("two copies hold at least 47 cycles", last_copy_wait >= 47);
       drain_normal("two copies");
@@ -1368,15 +1344,7 @@ module tb_seq #(
       records.delete();
       floor_pt = '{0, 0};
       model_rp = '{0, 0};
-      begin
-        model_job_t entry;
-        entry.prm  = prm;
-        entry.slot = job.submit_slot;
-        entry.ends_before = slot_ends[entry.slot];
-        entry.next = P_FIRST;
-        queue.push_back(entry);
-        update_rp();
-      end
+      queue_job(prm, "SUBMIT after reset");
       starts0 = starts;
       done_count[0] = 1000;
       finish_head(0, '0, '0, "after reset");
@@ -1456,29 +1424,14 @@ module tb_seq #(
   end
 
   // First-failure stop and cycle watchdog
-  localparam longint WATCHDOG_CYCLES = CS ? 64'd34_000 : 64'd48_000;
-  bit stop_on_fail;
-  longint watchdog_limit;
-  longint watchdog_count = 0;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    watchdog_limit = WATCHDOG_CYCLES;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-  end
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (stop_on_fail && (failed != 0)) begin
-      $display("tb_seq: %0d passed, %0d failed", passed, failed);
-      $fatal(1, "tb_seq: stopped at the first failed check");
-    end
-    if (watchdog_count == watchdog_limit) begin
-      $display("tb_seq: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_seq: watchdog expired after %0d cycles", watchdog_limit);
-    end
-  end
-
-  final $display("tb_seq: %0d cycles", watchdog_count);
+  tb_watchdog #(
+      .NAME ("tb_seq"),
+      .LIMIT(CS ? 64'd34_000 : 64'd48_000)
+  ) u_watchdog (
+      .clk        (clk),
+      .passed     (passed),
+      .failed     (failed),
+      .case_failed(1'b0)
+  );
 
 endmodule

@@ -14,10 +14,10 @@ module lip_out
     lip_evt_if.out evt
 );
 
-  // The netlist has one size, so a testbench asking for another must stop here
-  if (LOG2_N != `GLS_UNIT_LOG2_N) begin : g_size
-    $fatal(1, "lip_out netlist is synthesized at LOG2_N %0d, not %0d", `GLS_UNIT_LOG2_N, LOG2_N);
-  end
+  lip_gls_size_check #(
+      .NAME  ("lip_out"),
+      .LOG2_N(LOG2_N)
+  ) u_size_check ();
 
   lip_out_gates u_gates (
       .clk(clk),

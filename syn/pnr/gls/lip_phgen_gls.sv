@@ -18,10 +18,10 @@ module lip_phgen
            lip_phasor_if.src phasor3
 );
 
-  // The netlist has one size, so a testbench asking for another must stop here
-  if (LOG2_N != `GLS_UNIT_LOG2_N) begin : g_size
-    $fatal(1, "lip_phgen netlist is synthesized at LOG2_N %0d, not %0d", `GLS_UNIT_LOG2_N, LOG2_N);
-  end
+  lip_gls_size_check #(
+      .NAME  ("lip_phgen"),
+      .LOG2_N(LOG2_N)
+  ) u_size_check ();
   if (BUILD != BUILD_RD) begin : g_build
     $fatal(1, "lip_phgen netlist is the RD build");
   end

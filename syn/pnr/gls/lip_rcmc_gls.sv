@@ -15,10 +15,10 @@ module lip_rcmc
            lip_evt_if.rcmc   evt
 );
 
-  // The netlist has one size, so a testbench asking for another must stop here
-  if (LOG2_N != `GLS_UNIT_LOG2_N) begin : g_size
-    $fatal(1, "lip_rcmc netlist is synthesized at LOG2_N %0d, not %0d", `GLS_UNIT_LOG2_N, LOG2_N);
-  end
+  lip_gls_size_check #(
+      .NAME  ("lip_rcmc"),
+      .LOG2_N(LOG2_N)
+  ) u_size_check ();
 
   lip_rcmc_gates u_gates (
       .clk(clk),
