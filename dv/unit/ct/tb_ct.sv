@@ -832,6 +832,32 @@ module tb_ct #(
     end_test();
   endtask
 
+  // The ring pass before must have met at least one bad slot
+  task automatic expect_bad_slots(string name);
+    if (slot_bad_expect == 0) begin
+      test_name = name;
+      errors = 0;
+      fail("no bad slot was drawn");
+      end_test();
+    end
+  endtask
+
+  // WCB against a slow W channel, which must stall the pass input
+  task automatic slow_w_test(string name, pass_t p);
+    longint cycles;
+    begin_test(name);
+    traffic(1);
+    w_stall  = 85;
+    aw_stall = 60;
+    mem.delete();
+    setup_pass(p, 0);
+    run_pass(p, 0, cycles);
+    check_complete(p);
+    if (input_stalls == 0) fail("the WCB never stalled its input");
+    $display("  input stalled in %0d cycles", input_stalls);
+    end_test();
+  endtask
+
   // Rate check against the pass target at 250 cycles of read latency
   task automatic rate_test(string name, pass_t p, real target);
     real rate;
@@ -960,12 +986,7 @@ module tb_ct #(
     // Passes under random latency and backpressure
     base_params(8, 6, 32);
     pass_test("A ring wrap, bad slots", PASS_A, 1, 0, rate);
-    if (slot_bad_expect == 0) begin
-      test_name = "A bad slots drawn";
-      errors = 0;
-      fail("no bad slot was drawn");
-      end_test();
-    end
+    expect_bad_slots("A bad slots drawn");
     prm.p0 = 32'hFFFF_FFF0;
     pass_test("A count wrap", PASS_A, 1, 0, rate);
     base_params(9, 5, 100);
@@ -975,20 +996,7 @@ module tb_ct #(
 
     // WCB with a slow W channel
     base_params(8, 5, 16);
-    begin_test("A slow W channel");
-    traffic(1);
-    w_stall  = 85;
-    aw_stall = 60;
-    mem.delete();
-    setup_ring(0);
-    begin
-      longint cycles;
-      run_pass(PASS_A, 0, cycles);
-    end
-    check_complete(PASS_A);
-    if (input_stalls == 0) fail("the WCB never stalled its input");
-    $display("  input stalled in %0d cycles", input_stalls);
-    end_test();
+    slow_w_test("A slow W channel", PASS_A);
 
     // Throughput at 250 cycles of latency
     base_params(8, 8, 32);
@@ -1032,12 +1040,7 @@ module tb_ct #(
     // Raw pass from the CS ring, P0 mid-block
     base_params(8, 6, 32);
     pass_test("S1 ring wrap, bad slots", PASS_S1, 1, 0, rate);
-    if (slot_bad_expect == 0) begin
-      test_name = "S1 bad slots drawn";
-      errors = 0;
-      fail("no bad slot was drawn");
-      end_test();
-    end
+    expect_bad_slots("S1 bad slots drawn");
     base_params(8, 8, 32);
     prm.p0 = 32'd5942;
     ring.log2_slots = 5'd13;
@@ -1057,20 +1060,7 @@ module tb_ct #(
     // Transposing WCB with a slow W channel
     base_params(8, 8, 16);
     prm.p0 = 32'd2;
-    begin_test("S1 slow W channel");
-    traffic(1);
-    w_stall  = 85;
-    aw_stall = 60;
-    mem.delete();
-    setup_cs_ring(0);
-    begin
-      longint cycles;
-      run_pass(PASS_S1, 0, cycles);
-    end
-    check_complete(PASS_S1);
-    if (input_stalls == 0) fail("the WCB never stalled its input");
-    $display("  input stalled in %0d cycles", input_stalls);
-    end_test();
+    slow_w_test("S1 slow W channel", PASS_S1);
 
     // Throughput at 250 cycles of latency
     base_params(8, 8, 32);
