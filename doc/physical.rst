@@ -203,9 +203,10 @@ Unit layout
 ``asap7``) from synthesis to the final report for one unit. Each unit has a
 thin wrapper in ``syn/pnr/wrap/lip_<unit>_pnr.sv`` that turns its interface
 ports into flat ports, one per interface signal, named
-``<interface>_<signal>``. The wrapper holds no logic. ``make synth-phgen``
-and ``make synth-ctrcmc`` read ``lip_spmul`` and ``lip_rcmc`` through these
-same wrappers, so the timing runs and the layouts see one set of ports.
+``<interface>_<signal>``. The wrapper holds no logic. ``make synth-phgen``,
+``make synth-phgen-cs`` and ``make synth-ctrcmc`` read ``lip_phgen``, its CS
+geometry engine, ``lip_spmul`` and ``lip_rcmc`` through these same wrappers,
+so the timing runs and the layouts see one set of ports.
 ``make pnr-elab`` elaborates every wrapper with slang against the current
 RTL, using the file list and parameters that the flow itself would use.
 The flow runs with ``NUM_CORES = 2`` unless ``PNR_CORES`` says otherwise.

@@ -16,9 +16,9 @@ $(PHGEN_SYN_DIR)/lib/%.lib: $(PHGEN_SYN_LIB_DIR)/%.lib.gz
 	@mkdir -p $(@D)
 	gunzip -c $< > $@
 
-# One run per unit. lip_spmul is synthesized through its layout wrapper, so
-# both flows flatten its ports the same way.
-PHGEN_SYN_WRAPPERS := syn/phgen/lip_phgen_syn.sv syn/pnr/wrap/lip_spmul_pnr.sv
+# One run per unit, each through its layout wrapper, so that both flows
+# flatten its ports the same way
+PHGEN_SYN_WRAPPERS := syn/pnr/wrap/lip_phgen_pnr.sv syn/pnr/wrap/lip_spmul_pnr.sv
 
 synth-phgen: $(PHGEN_SYN_LIBS)
 	@for wrapper in $(PHGEN_SYN_WRAPPERS); do \

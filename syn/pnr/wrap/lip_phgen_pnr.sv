@@ -1,4 +1,4 @@
-// lip_phgen with flat ports for the layout flow
+// lip_phgen with flat ports, for the layout flow and synth-phgen
 module lip_phgen_pnr
   import lip_pkg::*;
 #(
