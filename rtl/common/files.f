@@ -5,6 +5,7 @@ rtl/common/lip_ram_sp.sv
 rtl/common/lip_ram_1r1w.sv
 rtl/common/lip_fifo.sv
 rtl/common/lip_skid.sv
+rtl/common/lip_delay.sv
 rtl/common/lip_fp_add.sv
 rtl/common/lip_fp_mul.sv
 rtl/common/lip_cmul.sv

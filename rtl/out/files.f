@@ -1,4 +1,3 @@
-rtl/out/lip_out_delay.sv
 rtl/out/lip_out_valid_delay.sv
 rtl/out/lip_out_u16.sv
 rtl/out/lip_out_power.sv

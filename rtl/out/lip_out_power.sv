@@ -112,7 +112,7 @@ module lip_out_power
       .out(power_valid)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH ($bits(sample_ctl_t)),
       .LENGTH(POWER_LAT)
   ) u_power_ctl (
@@ -200,7 +200,7 @@ module lip_out_power
         assign waiting[lane] = launch_sums[lane][step];
       end
 
-      lip_out_delay #(
+      lip_delay #(
           .WIDTH (2 * FP_W),
           .LENGTH((step - 1) * FP_ADD_LAT)
       ) u_wait (
@@ -234,7 +234,7 @@ module lip_out_power
       .out(azimuth_valid)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH ($bits(group_ctl_t)),
       .LENGTH(CHAIN_LAT)
   ) u_chain_ctl (
@@ -276,7 +276,7 @@ module lip_out_power
       .rdata(partial)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH (2 * FP_W),
       .LENGTH(RAM_RD_LAT)
   ) u_range_data (
@@ -296,7 +296,7 @@ module lip_out_power
       .out(range_valid)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH ($bits(group_ctl_t)),
       .LENGTH(RAM_RD_LAT)
   ) u_range_ctl (
@@ -315,7 +315,7 @@ module lip_out_power
       .sum(lane0_sum)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH (FP_W),
       .LENGTH(FP_ADD_LAT)
   ) u_lane1_wait (
@@ -324,7 +324,7 @@ module lip_out_power
       .out(lane1_in)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH ($bits(group_ctl_t)),
       .LENGTH(FP_ADD_LAT)
   ) u_middle_ctl (
@@ -343,7 +343,7 @@ module lip_out_power
       .sum(lane1_sum)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH (FP_W),
       .LENGTH(FP_ADD_LAT)
   ) u_lane0_wait (
@@ -363,7 +363,7 @@ module lip_out_power
       .out(sum_valid)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH (LOG2_N + 5),
       .LENGTH(FP_ADD_LAT)
   ) u_sum_ctl (
@@ -415,7 +415,7 @@ module lip_out_power
     );
   end
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH (2 * FP_W),
       .LENGTH(CONVERT_LAT)
   ) u_fp32_wait (
@@ -437,7 +437,7 @@ module lip_out_power
       .out(pixel_valid)
   );
 
-  lip_out_delay #(
+  lip_delay #(
       .WIDTH (LOG2_N + 2),
       .LENGTH(OUT_LAT)
   ) u_pixel_ctl (

@@ -1,7 +1,6 @@
 rtl/phgen/lip_phgen_cs_pkg.sv
 rtl/phgen/lip_phgen_compress.sv
 rtl/phgen/lip_phgen_mul.sv
-rtl/phgen/lip_phgen_delay.sv
 rtl/phgen/lip_phgen_round.sv
 rtl/phgen/lip_phgen_sincos.sv
 rtl/phgen/lip_phgen_geo.sv

@@ -431,7 +431,7 @@ module lip_phgen
     logic replica_tail;
     beat_t fifo_in;
 
-    lip_phgen_delay #(
+    lip_delay #(
         .WIDTH ($bits(ctl_t)),
         .LENGTH(SINCOS_LAT)
     ) u_delay_head (
@@ -448,7 +448,7 @@ module lip_phgen
         .y  (scaled)
     );
 
-    lip_phgen_delay #(
+    lip_delay #(
         .WIDTH ($bits(ctl_t) + LANES * CPLX_W),
         .LENGTH(FP_MUL_LAT)
     ) u_delay_tail (

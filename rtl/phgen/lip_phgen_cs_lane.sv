@@ -157,7 +157,7 @@ module lip_phgen_cs_lane
       .phasor(lane_phasor)
   );
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH ($bits(ctl_t)),
       .LENGTH(SINCOS_LAT)
   ) u_delay (

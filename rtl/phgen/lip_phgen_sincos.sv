@@ -99,7 +99,7 @@ module lip_phgen_sincos
 
   assign third = third_full[74:32];
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH (31),
       .LENGTH(2 * MUL_LAT)
   ) u_delay_coarse (
@@ -124,7 +124,7 @@ module lip_phgen_sincos
   logic [52:0] angle_fine_d;
   logic [52:0] sin_residue_q;
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH (53),
       .LENGTH(3 * MUL_LAT)
   ) u_delay_fine (
@@ -149,7 +149,7 @@ module lip_phgen_sincos
   logic [SC_W-1:0] cos_point_b;
   logic [SC_W-1:0] sin_point_b;
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH (2 * SC_W),
       .LENGTH(2 * MUL_LAT - 1)
   ) u_delay_point_a (
@@ -178,7 +178,7 @@ module lip_phgen_sincos
       .prod(sin_half_full)
   );
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH (2 * SC_W),
       .LENGTH(MUL_LAT)
   ) u_delay_point_b (
@@ -206,7 +206,7 @@ module lip_phgen_sincos
   logic [FIX_W-1:0] cos_fix_q;
   logic [FIX_W-1:0] sin_fix_q;
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH (2 * SC_W),
       .LENGTH(MUL_LAT + 1)
   ) u_delay_point_c (
@@ -235,7 +235,7 @@ module lip_phgen_sincos
       .prod(sin_sin_full)
   );
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH (2 * FIX_W),
       .LENGTH(MUL_LAT + 3)
   ) u_delay_base (
@@ -270,7 +270,7 @@ module lip_phgen_sincos
   fp32_t cos_neg;
   fp32_t sin_neg;
 
-  lip_phgen_delay #(
+  lip_delay #(
       .WIDTH (3),
       .LENGTH(SINCOS_FOLD_DELAY)
   ) u_delay_octant (

@@ -1,5 +1,5 @@
 // Fixed delay line of LENGTH registers
-module lip_phgen_delay #(
+module lip_delay #(
     parameter int WIDTH  = 1,
     parameter int LENGTH = 1
 ) (
