@@ -203,9 +203,10 @@ Unit layout
 ``asap7``) from synthesis to the final report for one unit. Each unit has a
 thin wrapper in ``syn/pnr/wrap/lip_<unit>_pnr.sv`` that turns its interface
 ports into flat ports, one per interface signal, named
-``<interface>_<signal>``. The wrapper holds no logic. ``make synth-phgen``
-and ``make synth-ctrcmc`` read ``lip_spmul`` and ``lip_rcmc`` through these
-same wrappers, so the timing runs and the layouts see one set of ports.
+``<interface>_<signal>``. The wrapper holds no logic. ``make synth-phgen``,
+``make synth-phgen-cs`` and ``make synth-ctrcmc`` read ``lip_phgen``, its CS
+geometry engine, ``lip_spmul`` and ``lip_rcmc`` through these same wrappers,
+so the timing runs and the layouts see one set of ports.
 ``make pnr-elab`` elaborates every wrapper with slang against the current
 RTL, using the file list and parameters that the flow itself would use.
 The flow runs with ``NUM_CORES = 2`` unless ``PNR_CORES`` says otherwise.
@@ -270,10 +271,11 @@ taps, three multiply lanes), one copy stands for all of them.
      - ``lip_fft_stage`` with its delay line
      - ``LOG2_N`` 10, ``M`` 8 (the largest stage with a twiddle multiply)
    * - ``rcmc_mul``
-     - four ``lip_cmul_real`` tap multipliers of one interpolation lane
+     - ``lip_rcmc_mul``, four tap multipliers of one interpolation lane
      - ``TAPS`` 4 (the lane has eight)
    * - ``rcmc_sum``
-     - the adder tree of one interpolation lane, 14 ``lip_fp_add``
+     - ``lip_rcmc_sum``, the adder tree of one interpolation lane (14
+       ``lip_fp_add``)
      - (none)
    * - ``phgen_geo``
      - ``lip_phgen_geo``, one geometry engine
@@ -297,9 +299,8 @@ taps, three multiply lanes), one copy stands for all of them.
      - ``WINDOW`` 1
 
 The whole interpolation lane (``rcmc_lane``, 98,960 cells) is above the
-limit, so it is taken as its two halves. ``rcmc_sum`` repeats the adder tree of ``lip_rcmc_fir`` from its
-``lip_fp_add`` instances, in the same order, because the tree is not a
-module of its own. ``ingest_cs_chan`` reuses the wrapper of
+limit, so it is taken as its two halves, the two modules that
+``lip_rcmc_fir`` instantiates. ``ingest_cs_chan`` reuses the wrapper of
 ``ingest_chan`` with ``BUILD`` set (``PNR_WRAP_ingest_cs_chan`` in
 ``config.mk``).
 
