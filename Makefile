@@ -109,24 +109,39 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 	  echo "$*: fails, listed as a known issue"; \
 	fi
 
-# Everything CI checks. Make starts jobs in the order it meets them, but a
-# job whose prerequisites finish later joins the end of the queue, so the
-# testbenches are built by a make of their own first. The unit testbenches
-# are built in the same make, after them, to fill the cores that the last
-# long compiles of the top-level builds leave idle. The long top-level runs
-# then start ahead of the rest. The suite runs with COVERAGE=1 (see
-# dv/coverage/coverage.mk), so its one run also gives the coverage report,
-# which is made last from this run's data only.
+# Everything CI checks, in two makes and the coverage report. The first
+# builds the three top-level testbenches and the unit testbenches and runs
+# lint, so that no check waits for a build. The second runs the checks as
+# parts, each a sub-make of its own that prints its wall and CPU time when it
+# ends. The parts share the job slots of that make, so with two slots two
+# parts run side by side, one job each, and a slot that a finished part
+# returns goes to the next part or to one still running. The top-level tests
+# come first because they are the largest part, and their long runs start
+# it so that its short tests fill in behind them. The known-failing tests
+# stay in the same part, because their rule waits for every other top-level
+# test. The suite runs with COVERAGE=1 (see dv/coverage/coverage.mk), so its
+# one run also gives the coverage report, which is made last from this
+# run's data only.
+ci_time = TIMEFORMAT='ci part $(1): %R s wall, %U s user, %S s sys' && time
+
+CI_PARTS = top-tests mutants unit-tests $(CI_TARGETS) elab
+CI_PART_top-tests = $(TOP_LONG_TESTS) $(filter-out $(KNOWN_FAILING) $(TOP_LONG_TESTS),$(TOP_TESTS)) known-failing
+CI_PART_unit-tests = $(UNIT_TESTS)
+
 .PHONY: ci-checks
 ci:
 	@status=0; \
 	rm -f $(COV_DIR)/sim-*.dat; \
-	$(MAKE) --no-print-directory COVERAGE=1 tb tb-cs lint unit-bins || status=1; \
-	$(MAKE) --no-print-directory COVERAGE=1 ci-checks || status=1; \
-	$(MAKE) --no-print-directory COVERAGE=1 coverage-report || status=1; \
+	$(call ci_time,builds) $(MAKE) --no-print-directory COVERAGE=1 tb tb-cs lint unit-bins || status=1; \
+	$(call ci_time,checks) $(MAKE) --no-print-directory COVERAGE=1 ci-checks || status=1; \
+	$(call ci_time,coverage-report) $(MAKE) --no-print-directory COVERAGE=1 coverage-report || status=1; \
 	exit $$status
 
-ci-checks: $(TOP_LONG_TESTS) test elab mutants $(CI_TARGETS)
+ci-checks: $(addprefix ci-part-,$(CI_PARTS))
+
+.PHONY: $(addprefix ci-part-,$(CI_PARTS))
+$(addprefix ci-part-,$(CI_PARTS)): ci-part-%:
+	@$(call ci_time,$*) $(MAKE) --no-print-directory $(or $(CI_PART_$*),$*)
 
 # Every unit testbench binary, without running it
 .PHONY: unit-bins

@@ -45,7 +45,7 @@ COV_TB_BIN := $(COV_TB_BUILD)/Vtb_top
 # Its one test is short, so its per-cycle code is compiled at COV_TB_OPT,
 # which takes a fraction of the -O2 compile time of this large build
 COV_TB_OPT ?= -O1
-COV_TB_VFLAGS = $(subst -CFLAGS -O2,,$(VFLAGS_SIM)) \
+COV_TB_VFLAGS = $(subst -CFLAGS -O2,,$(VFLAGS_SIM)) $(TB_OUTPUT_GROUPS) \
 	-MAKEFLAGS OPT_FAST=$(COV_TB_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=$(COV_OPT_SLOW)
 
 ifeq ($(COVERAGE)$(COV_TOP_ALL),10)
@@ -65,7 +65,7 @@ define COV_TB_TEST
 .PHONY: test-top-cov-$(1)
 TOP_TESTS := $$(filter-out test-top-$(1),$$(TOP_TESTS)) test-top-cov-$(1)
 test-top-cov-$(1): $(COV_TB_BIN)
-	cd $(COV_TB_BUILD) && set -o pipefail && \
+	cd $(COV_TB_BUILD) && set -o pipefail && $(call tb_time,test-top-cov-$(1)) \
 		$(COV_TB_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) | tee $(1).log
 endef
 

@@ -6,16 +6,22 @@ TB_C := $(addprefix dv/top/,tb_mem.c tb_regs.c tb_model.c tb_scene.c tb_ingest.c
 TB_MODEL_C := $(filter-out %_test.c %_check.c,$(wildcard dv/model/*.c))
 TB_LIB := $(TB_BUILD)/libtb.a
 
+# By default Verilator concatenates its output into one file per build job,
+# and gcc then spends minutes on each of a few huge files while the other
+# cores idle. With --output-groups 0 every split file is compiled on its own,
+# which also takes about a third less CPU time in all.
+TB_OUTPUT_GROUPS := --output-groups 0
+
 # Verilator's slow code only constructs and settles the model, so plain builds
 # compile it at -O0 to save build time and keep the per-cycle code at -O2. The
 # optimization level then goes through OPT_* and not through CFLAGS, because
 # CFLAGS come last and would override OPT_SLOW.
 # With COVERAGE=1 these two testbenches stay plain unless COV_TOP_ALL=1 (see
-# dv/coverage/coverage.mk).
+# dv/coverage/coverage.mk), which adds its cover points to VFLAGS_SIM later.
 ifeq ($(COVERAGE)$(COV_TOP_ALL),11)
-TB_VFLAGS := $(VFLAGS_SIM)
+TB_VFLAGS = $(VFLAGS_SIM) $(TB_OUTPUT_GROUPS)
 else
-TB_VFLAGS := $(subst -CFLAGS -O2,,$(VFLAGS_PLAIN)) \
+TB_VFLAGS := $(subst -CFLAGS -O2,,$(VFLAGS_PLAIN)) $(TB_OUTPUT_GROUPS) \
 	-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 endif
 
@@ -59,12 +65,15 @@ $(TB_CS_BIN): $(TB_DEPS)
 	$(VERILATOR) $(TB_VFLAGS) --timescale 1ns/1ps --top-module tb_top -GBuild=1 -Mdir $(TB_CS_BUILD)/obj -o $(TB_CS_BIN) \
 		-Idv/top -f $(TB_CS_LIST) $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
+# Every top-level run prints its wall and CPU time after its log
+tb_time = TIMEFORMAT='$(1): %R s wall, %U s user, %S s sys' && time
+
 # name, seed, extra plusargs
 define TB_TEST
 .PHONY: test-top-$(1)
 TOP_TESTS += test-top-$(1)
 test-top-$(1): $(TB_BIN)
-	cd $(TB_BUILD) && set -o pipefail && \
+	cd $(TB_BUILD) && set -o pipefail && $(call tb_time,test-top-$(1)) \
 		$(TB_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) $(3) | tee $(1).log
 endef
 
@@ -83,7 +92,7 @@ $(eval $(call TB_TEST,saturate,23))
 # The simulation never fails this rule, so both readers get to judge its log
 $(TB_POINT_LOG): $(TB_BIN)
 	cd $(TB_BUILD) && rm -f point2k.log point2k.rc && \
-		{ $(TB_BIN) $(SIM_ARGS) +verilator+seed+18 +test=point2k +seed=18 > point2k.log 2>&1; \
+		{ $(call tb_time,test-top-point2k) $(TB_BIN) $(SIM_ARGS) +verilator+seed+18 +test=point2k +seed=18 > point2k.log 2>&1; \
 		echo $$? > point2k.rc; }
 
 .PHONY: test-top-point2k test-top-rate
@@ -122,7 +131,7 @@ $(eval $(call TB_TEST,write_meet,46))
 LARGE_LOG2 ?= 14
 .PHONY: test-top-large
 test-top-large: $(TB_BIN)
-	cd $(TB_BUILD) && set -o pipefail && \
+	cd $(TB_BUILD) && set -o pipefail && $(call tb_time,$@) \
 		$(TB_BIN) $(SIM_ARGS) +verilator+seed+25 +test=large +seed=25 +large=$(LARGE_LOG2) | tee large.log
 
 # name, seed, extra plusargs, on the CS build
@@ -130,7 +139,7 @@ define TB_CS_TEST
 .PHONY: test-top-$(1)
 TOP_TESTS += test-top-$(1)
 test-top-$(1): $(TB_CS_BIN)
-	cd $(TB_CS_BUILD) && set -o pipefail && \
+	cd $(TB_CS_BUILD) && set -o pipefail && $(call tb_time,test-top-$(1)) \
 		$(TB_CS_BIN) $(SIM_ARGS) +verilator+seed+$(2) +test=$(1) +seed=$(2) $(3) | tee $(1).log
 endef
 
