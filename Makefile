@@ -109,19 +109,16 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 	  echo "$*: fails, listed as a known issue"; \
 	fi
 
-# Everything CI checks, in two makes and the coverage report. The first
-# builds the three top-level testbenches and the unit testbenches and runs
-# lint, so that no check waits for a build. The second runs the checks as
-# parts, each a sub-make of its own that prints its wall and CPU time when it
-# ends. The parts share the job slots of that make, so with two slots two
-# parts run side by side, one job each, and a slot that a finished part
-# returns goes to the next part or to one still running. The top-level tests
-# come first because they are the largest part, and their long runs start
-# it so that its short tests fill in behind them. The known-failing tests
-# stay in the same part, because their rule waits for every other top-level
-# test. The suite runs with COVERAGE=1 (see dv/coverage/coverage.mk), so its
-# one run also gives the coverage report, which is made last from this
-# run's data only.
+# Everything CI checks. A first make builds the three top-level testbenches
+# and the unit testbenches and runs lint, so that no check waits for a build.
+# A second make runs the checks as parts, each a sub-make that prints its
+# wall and CPU time. Each part starts with one job slot and takes more as
+# other parts finish. The top-level tests go first as the largest part,
+# with their long runs ahead of the short tests. The known-failing tests
+# stay in that part, because their rule has every other top-level test as a
+# prerequisite and would run them all again in a make of its own. The suite
+# runs with COVERAGE=1 (see dv/coverage/coverage.mk), and the coverage
+# report is made last from this run's data only.
 ci_time = TIMEFORMAT='ci part $(1): %R s wall, %U s user, %S s sys' && time
 
 CI_PARTS = top-tests mutants unit-tests $(CI_TARGETS) elab

@@ -43,10 +43,13 @@ COV_TB_BUILD := $(BUILD_DIR)/tb-cov
 COV_TB_BIN := $(COV_TB_BUILD)/Vtb_top
 
 # Its one test is short, so its per-cycle code is compiled at COV_TB_OPT,
-# which takes a fraction of the -O2 compile time of this large build
+# which takes a fraction of the -O2 compile time of this large build.
+# Without -CFLAGS -O2 the slow code gets its level from OPT_SLOW, so this
+# build keeps the precompiled header that VK_PCH_I_SLOW would drop. Each of
+# its 70 slow files would otherwise parse the headers again, for about 3 s.
 COV_TB_OPT ?= -O1
-COV_TB_VFLAGS = $(subst -CFLAGS -O2,,$(VFLAGS_SIM)) $(TB_OUTPUT_GROUPS) \
-	-MAKEFLAGS OPT_FAST=$(COV_TB_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=$(COV_OPT_SLOW)
+COV_TB_VFLAGS = $(subst -MAKEFLAGS VK_PCH_I_SLOW=$(COV_OPT_SLOW),,$(subst -CFLAGS -O2,,$(VFLAGS_SIM))) \
+	$(TB_OUTPUT_GROUPS) -MAKEFLAGS OPT_FAST=$(COV_TB_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=$(COV_OPT_SLOW)
 
 ifeq ($(COVERAGE)$(COV_TOP_ALL),10)
 COV_TB_STAMP := $(BUILD_DIR)/tb-cov-flags
