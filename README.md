@@ -178,9 +178,17 @@ above, "after" this tree. Figures marked "earlier" come from the earlier
 part-by-part measurement (the known issues give its runs) and were not
 repeated.
 
+`make ci` prints a line `ci part <name>: <wall> s wall, <user> s user,
+<sys> s sys` as each part ends: `builds` (the three top-level testbenches,
+lint and every unit testbench), then `top-tests`, `mutants`, `unit-tests`,
+`formal` and `elab`, which share the cores in one make (`checks`, their
+total), and `coverage-report`. Every top-level test prints the same figures
+for itself, so the long runs are the sum of their five lines, and because
+the parts of `checks` overlap in time only their CPU times add up.
+
 | Part | Targets | CPU before | CPU after |
 | --- | --- | --- | --- |
-| Testbench builds and lint | `tb` (RD, and instrumented RD for one test), `tb-cs` and `lint`, with `COVERAGE=1` | about 30 (earlier) | 23.9: RD 7.4, CS 9.0, instrumented RD at `-O1` 6.5, lint about 1 (earlier) |
+| Testbench builds and lint | `tb` (RD, and instrumented RD for one test), `tb-cs` and `lint`, with `COVERAGE=1` | 23.9: RD 7.4, CS 9.0, instrumented RD at `-O1` 6.5, lint about 1; RD 8.1 when built again next to the change | 18.5: RD 6.0, CS 5.6, instrumented RD 6.2, lint 0.7, each build alone with `make -j2 JOBS=2`, not pinned. Every generated file is compiled on its own (`--output-groups 0`), so the longest single compile fell from 215 to 25 s, and the instrumented build's slow code uses the precompiled header |
 | Instrumented top-level test, counted in the short tests | `test-top-cov-abort_reads` | not measured | 2.8 (its plain run 1.0) |
 | Unit testbench builds and runs | `unit-bins` and every `test-<unit>`, with `COVERAGE=1` | about 35 (earlier) | not measured; ccache now compiles the runtime and the C models once |
 | Long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | about 45 (earlier) | unchanged, not rerun |
