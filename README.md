@@ -188,7 +188,7 @@ the parts of `checks` overlap in time only their CPU times add up.
 
 | Part | Targets | CPU before | CPU after |
 | --- | --- | --- | --- |
-| Testbench builds and lint | `tb` (RD, and instrumented RD for one test), `tb-cs` and `lint`, with `COVERAGE=1` | 23.9: RD 7.4, CS 9.0, instrumented RD at `-O1` 6.5, lint about 1; RD 8.1 when built again next to the change | 18.5: RD 6.0, CS 5.6, instrumented RD 6.2, lint 0.7, each build alone with `make -j2 JOBS=2`, not pinned. Every generated file is compiled on its own (`--output-groups 0`), so the longest single compile fell from 215 to 25 s, and the instrumented build's slow code uses the precompiled header |
+| Testbench builds and lint | `tb` (RD, and instrumented RD for one test), `tb-cs` and `lint`, with `COVERAGE=1` | 23.9: RD 7.4, CS 9.0, instrumented RD at `-O1` 6.5, lint about 1; RD 8.1 when built again next to the change | 18.5: RD 6.0, CS 5.6, instrumented RD 6.2, lint 0.7, each build alone with `make -j2 JOBS=2`, not pinned. Every generated file is compiled on its own (`--output-groups 0`), so the longest single compile fell from 215 to 25 s, and the instrumented build's slow code uses the precompiled header. `test-top-chain` took -2.4, +5.0 and +3.1 % of the CPU time of the earlier build in three runs side by side |
 | Instrumented top-level test, counted in the short tests | `test-top-cov-abort_reads` | not measured | 2.8 (its plain run 1.0) |
 | Unit testbench builds and runs | `unit-bins` and every `test-<unit>`, with `COVERAGE=1` | about 35 (earlier) | not measured; ccache now compiles the runtime and the C models once |
 | Long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | about 45 (earlier) | unchanged, not rerun |
