@@ -109,24 +109,36 @@ known-%: $(filter-out $(KNOWN_FAILING),$(TOP_TESTS))
 	  echo "$*: fails, listed as a known issue"; \
 	fi
 
-# Everything CI checks. Make starts jobs in the order it meets them, but a
-# job whose prerequisites finish later joins the end of the queue, so the
-# testbenches are built by a make of their own first. The unit testbenches
-# are built in the same make, after them, to fill the cores that the last
-# long compiles of the top-level builds leave idle. The long top-level runs
-# then start ahead of the rest. The suite runs with COVERAGE=1 (see
-# dv/coverage/coverage.mk), so its one run also gives the coverage report,
-# which is made last from this run's data only.
+# Everything CI checks. A first make builds the three top-level testbenches
+# and the unit testbenches and runs lint, so that no check waits for a build.
+# A second make runs the checks as parts, each a sub-make that prints its
+# wall and CPU time. Each part starts with one job slot and takes more as
+# other parts finish. The top-level tests go first as the largest part,
+# with their long runs ahead of the short tests. The known-failing tests
+# stay in that part, because their rule has every other top-level test as a
+# prerequisite and would run them all again in a make of its own. The suite
+# runs with COVERAGE=1 (see dv/coverage/coverage.mk), and the coverage
+# report is made last from this run's data only.
+ci_time = TIMEFORMAT='ci part $(1): %R s wall, %U s user, %S s sys' && time
+
+CI_PARTS = top-tests mutants unit-tests $(CI_TARGETS) elab
+CI_PART_top-tests = $(TOP_LONG_TESTS) $(filter-out $(KNOWN_FAILING) $(TOP_LONG_TESTS),$(TOP_TESTS)) known-failing
+CI_PART_unit-tests = $(UNIT_TESTS)
+
 .PHONY: ci-checks
 ci:
 	@status=0; \
 	rm -f $(COV_DIR)/sim-*.dat; \
-	$(MAKE) --no-print-directory COVERAGE=1 tb tb-cs lint unit-bins || status=1; \
-	$(MAKE) --no-print-directory COVERAGE=1 ci-checks || status=1; \
-	$(MAKE) --no-print-directory COVERAGE=1 coverage-report || status=1; \
+	$(call ci_time,builds) $(MAKE) --no-print-directory COVERAGE=1 tb tb-cs lint unit-bins || status=1; \
+	$(call ci_time,checks) $(MAKE) --no-print-directory COVERAGE=1 ci-checks || status=1; \
+	$(call ci_time,coverage-report) $(MAKE) --no-print-directory COVERAGE=1 coverage-report || status=1; \
 	exit $$status
 
-ci-checks: $(TOP_LONG_TESTS) test elab mutants $(CI_TARGETS)
+ci-checks: $(addprefix ci-part-,$(CI_PARTS))
+
+.PHONY: $(addprefix ci-part-,$(CI_PARTS))
+$(addprefix ci-part-,$(CI_PARTS)): ci-part-%:
+	@$(call ci_time,$*) $(MAKE) --no-print-directory $(or $(CI_PART_$*),$*)
 
 # Every unit testbench binary, without running it
 .PHONY: unit-bins
