@@ -253,7 +253,7 @@ RD build, top level:
 | `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
 | `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 8 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
-| `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h`, and every field position and shift macro of the header against the specification's tables | addresses, field positions, reset values and write behaviour as specified, 875 checks | |
+| `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h`, and every field position and shift macro of the header against the specification's tables | addresses, field positions, reset values and write behaviour as specified, 911 checks | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
 | `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
