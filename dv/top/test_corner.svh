@@ -53,6 +53,14 @@ task model_setup(int channel, int log2_nr, int log2_np, logic [31:0] p0);
   tb_chain_preload();
 endtask
 
+// Model job of a channel at 256 x 256, the smallest size SUBMIT takes. The
+// short-pulse scene is used because the default chirp does not fit 256 cells.
+task small_model_setup(int channel, logic [31:0] p0, output tb_job job);
+  tb_chain_variant(SceneShortPulse);
+  model_setup(channel, 8, 8, p0);
+  job = model_job(channel, 8, 8, p0);
+endtask
+
 // Model passes up to a pass boundary, compared there
 task model_compare(ref int next, input int pass, string what);
   longint mismatches;
@@ -184,8 +192,7 @@ task corner_jobs(int tag, output tb_job plain, output tb_job modelled, output in
   memory_timing_default();
   reset_all(8);
   load_plain_tables();
-  model_setup(1, 9, 9, model_p0);
-  modelled = model_job(1, 9, 9, model_p0);
+  small_model_setup(1, model_p0, modelled);
   channel_setup(0, 8, 10, RING0, STATUS0);
   move_release(0, plain_p0);
   channel_enable(0, 1);
@@ -250,7 +257,7 @@ task test_abort_reads();
   while (ar_accepted - r_bursts_done < 128 && cycle - start < 20_000) @(posedge clk);
 
   for (int i = 0; i < 64; i++)
-    digitizer1.send(make_pulse(1, modelled.p0 + modelled.pulses() + i, 512, 2));
+    digitizer1.send(make_pulse(1, modelled.p0 + modelled.pulses() + i, modelled.range_cells(), 2));
   command("ABORT0");
   outstanding = ar_accepted - r_bursts_done;
   $display("%s: ABORT0 at cycle %0d with %0d reads outstanding (%0d AR, %0d last R beats)",
@@ -303,8 +310,7 @@ task test_update_pass();
   reset_all(8);
   reg_write("CTRL", put("CTRL.STEP", 1));
   p0 = 32'h0000_4000;
-  model_setup(0, 9, 9, p0);
-  job = model_job(0, 9, 9, p0);
+  small_model_setup(0, p0, job);
   submit_expect(job, 0, slot);
   next = 0;
   for (int pass = 1; pass <= 3; pass++) begin
@@ -351,7 +357,7 @@ task test_update_pass();
               "record status against the model");
 
   // SUBMIT acts before ABORT0, which removes the job just queued
-  removed = model_job(0, 9, 9, p0 + job.pulses() - job.aperture);
+  removed = model_job(0, job.log2_nr, job.log2_np, p0 + job.pulses() - job.aperture);
   removed.tag = 16'h55;
   stage_job(removed);
   reg_write("CMD", put("CMD.SUBMIT", 1) | put("CMD.ABORT0", 1));

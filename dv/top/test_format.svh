@@ -2,6 +2,9 @@
 
 localparam logic [31:0] OutputFill = 32'hA5C3_5A3C;
 
+// Every power job is 256 x 256 on the short-pulse scene
+localparam int PowerLog2Size = 8;
+
 task test_power(int format, int looks_range, int looks_azimuth);
   tb_job job;
   logic [31:0] p0;
@@ -22,7 +25,8 @@ task test_power(int format, int looks_range, int looks_azimuth);
   reset_all(8);
   reg_write("CTRL", put("CTRL.STEP", 1));
   p0 = 32'h0000_2000;
-  model_setup(0, 9, 9, p0);
+  tb_chain_variant(SceneShortPulse);
+  model_setup(0, PowerLog2Size, PowerLog2Size, p0);
 
   // Mean over the looks in binary32, and uint16 scaled so the brighter pixels saturate
   if (format == 1) begin
@@ -33,7 +37,7 @@ task test_power(int format, int looks_range, int looks_azimuth);
     scale = tb_chain_float_word(0.8 * 65535.0 / (looks_range * looks_azimuth * mean_power));
   end
   tb_chain_format(format, looks_range, looks_azimuth, scale);
-  job = model_job(0, 9, 9, p0);
+  job = model_job(0, PowerLog2Size, PowerLog2Size, p0);
   job.format = format;
   job.looks_range = looks_range;
   job.looks_azimuth = looks_azimuth;
@@ -74,7 +78,7 @@ function tb_job power_job(int format, int looks_range, int looks_azimuth, logic 
   tb_job job;
   tb_chain_format(format, looks_range, looks_azimuth, scale);
   tb_chain_update(int'(tb_chain_get("geo3")), int'(tb_chain_get("geo4")), azimuth_start);
-  job = model_job(0, 9, 9, p0);
+  job = model_job(0, PowerLog2Size, PowerLog2Size, p0);
   job.format = format;
   job.looks_range = looks_range;
   job.looks_azimuth = looks_azimuth;
@@ -129,8 +133,9 @@ task test_power_wrap(int looks_range, int looks_azimuth);
   reset_all(8);
   reg_write("CTRL", put("CTRL.STEP", 1));
   p0 = 32'h0000_2000;
-  pulses = 1 << 9;
-  model_setup(0, 9, 9, p0);
+  pulses = 1 << PowerLog2Size;
+  tb_chain_variant(SceneShortPulse);
+  model_setup(0, PowerLog2Size, PowerLog2Size, p0);
   mean_power = tb_chain_mean_power();
   check(mean_power > 0.0, $sformatf("mean SLC power %g from the model", mean_power));
   scale = tb_chain_float_word(0.8 * 65535.0 / (looks_range * looks_azimuth * mean_power));
@@ -164,9 +169,9 @@ task test_power_wrap(int looks_range, int looks_azimuth);
           1,
           0,
           0,
-          9,
-          9,
-          10,
+          PowerLog2Size,
+          PowerLog2Size,
+          PowerLog2Size + 1,
           p0,
           RING0,
           STATUS0,

@@ -109,6 +109,9 @@ endtask
 // S2) and again at the start of the output pass (D or S3), one cycle
 // before, in and one cycle after each start. The filter pass does not use
 // AZ_START, so the output pass must use the first or the second update.
+// The RD job is 256 x 256. The CS job stays at 512 x 512, because at 256 x 256
+// the S3 start moved by up to 14 cycles between tries and six tries missed
+// two of the three cycles.
 task test_update_start();
   int wanted[$] = '{1, 2, 3};
   int delay_filter;
@@ -142,8 +145,7 @@ task test_update_start();
   while (wanted.size() != 0 && tries < 6) begin
     p0 = 32'h0000_2000 * (tries + 1);
     if (Build == 0) begin
-      model_setup(0, 9, 9, p0);
-      job = model_job(0, 9, 9, p0);
+      jobq_model_setup(p0, job);
     end else begin
       if (cs_setup(1, 1, 9, p0, 1) != 0) check(0, "model setup failed");
       job = cs_chain_job(0, 9, p0);
@@ -473,7 +475,7 @@ task test_write_meet();
   pulses = 0;
   for (int i = 0; i < 400; i++) stats_pulse(0, plain.p0 + plain.pulses() + i, 256);
   for (int i = 0; i < 64; i++)
-    digitizer1.send(make_pulse(1, modelled.p0 + modelled.pulses() + i, 512));
+    digitizer1.send(make_pulse(1, modelled.p0 + modelled.pulses() + i, modelled.range_cells()));
   wait_cycles(3000);
   meets = dut.u_axi.u_axi_chk.ingest_meets_pass;
   meets_error = dut.u_axi.u_axi_chk.ingest_meets_pass_read_error;

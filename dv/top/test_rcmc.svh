@@ -6,6 +6,7 @@ localparam int SceneEdge = 1;
 localparam int SceneCentroidHigh = 2;
 localparam int SceneCentroidLow = 3;
 localparam int SceneSaturate = 4;
+localparam int SceneShortPulse = 5;
 
 // Shift the acceptance scene must reach at the edges of its Doppler band
 localparam real AcceptanceShiftMinCells = 10.0;
