@@ -184,7 +184,7 @@ repeated.
 | Instrumented top-level test, counted in the short tests | `test-top-cov-abort_reads` | not measured | 2.8 (its plain run 1.0) |
 | Unit testbench builds and runs | `unit-bins` and every `test-<unit>`, with `COVERAGE=1` | about 35 (earlier) | not measured; ccache now compiles the runtime and the C models once |
 | Long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | about 45 (earlier) | unchanged, not rerun |
-| Short top-level tests | the other `test-top-*` | about 40 (earlier) | unchanged, not rerun |
+| Short top-level tests | the other `test-top-*`, 57 targets in both builds | 45.6 (about 40 earlier) | 34.1 |
 | Planted-bug rows | the 53 rows of `mutants` | 53 (earlier); the 6 `lip_phgen` rows 9.2 | the 6 `lip_phgen` rows 8.5; one of them run again with its elaboration and the runtime objects cached, 0.6 |
 | elab, formal, coverage report | `elab`, `formal`, `coverage-report` | formal about 13 (earlier) | unchanged, not rerun |
 
@@ -194,8 +194,23 @@ minutes when make keeps both busy. The rows' own test runs are part of
 their figures and did not change. We also ran short tests at 256 x 256.
 `test-top-update_start`, `test-top-update_pass` and `test-top-preload` had
 used more CPU time (188, 78 and 180 s) than their whole runs at 512 x 512
-(164, 42 and 42 s) when they were stopped, so every short test keeps its
-size.
+(164, 42 and 42 s) when they were stopped.
+
+The short top-level tests were then timed again, each simulation run as its
+`make` target runs it under `/usr/bin/time`, three at a time and not pinned,
+at a load of about 26. Their "before" is the tree ahead of the change below.
+Tests whose job size is not what they test now run the smallest job that
+SUBMIT takes, 256 x 256, on the short-pulse RD scene or the X-band CS scene,
+because the chirp of the default RD scene does not fit a 256-cell line. These
+are `test-top-update_start` (RD only), `test-top-update_pass`, the channel 1
+job of `test-top-read_error`, `test-top-abort_reads` and
+`test-top-write_meet`, the five `test-top-power*` tests, `test-top-cs_mode`
+and `test-top-cs_abort`. Together they went from 15.7 to 4.0 CPU minutes
+with the same checks passing. `test-top-cs_update_start` keeps 512 x 512,
+because at 256 x 256 its aim missed two of the three cycles in six tries.
+The scene and end-to-end tests (`test-top-chain`, `test-top-preload`,
+`test-top-edge`, `test-top-saturate`, the centroid tests, `test-top-cs_chain`,
+`test-top-cs_preload` and `test-top-cs_update`) keep their sizes.
 
 A row run again after an unrelated file was touched (`make mutant-M27`)
 found its elaboration and the 7 cacheable objects in the cache, compiled the
@@ -226,12 +241,12 @@ RD build, top level:
 | `test-top-centroid-high` | 512 x 512 point targets through the stream ports, centroid 1.47 PRF (ambiguity 1). At the hold after pass A the firmware model sums the block's DCE results, takes the centroid from their phase with the scene's ambiguity number and sets it by UPDATE with its `AZ_START` | DCE sums equal to the model; estimate 1.47008 PRF, the same words as the model's estimate from its own sums; bit-exact at every pass; target where `AZ_START` puts it, equal to float64; SQNR 134.63 dB | |
 | `test-top-centroid-low` | the same with centroid -1.47 PRF (ambiguity -1) | estimate -1.47008 PRF; bit-exact at every pass; SQNR 134.40 dB | |
 | `test-top-saturate` | 512 x 512 random scene, shifts up to 96.13 cells, 95 lines saturated | bit-exact at every pass; DONE_STATUS.SHIFT_SAT set as in the model | |
-| `test-top-power3x5` | 512 x 512 random scene, power binary32 with 3 x 5 looks and a scale of 1/15, every pass compared | bit-exact, 117 rows of 59 pixels, nothing written outside them | |
-| `test-top-power8x8` | 512 x 512 random scene, power uint16 with 8 x 8 looks, every pass compared | bit-exact, 309 of 1,628 pixels saturated, OUT_SAT set | |
-| `test-top-power1x1` | 512 x 512 random scene, a power binary32 job and then a power uint16 job on the same segment with 1 x 1 looks, `AZ_START` 411 and 475 of 512 so that both trim windows wrap, every pass of both jobs compared | bit-exact, 352 rows of 296 pixels, 30,079 saturated in uint16 | |
-| `test-top-power8x1` | the same with 8 x 1 looks | bit-exact, 44 rows of 296 pixels, 3,619 saturated in uint16 | |
-| `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 352 rows of 37 pixels, 3,145 saturated in uint16 | |
-| `test-top-update_pass` | 512 x 512 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
+| `test-top-power3x5` | 256 x 256 random scene, power binary32 with 3 x 5 looks and a scale of 1/15, every pass compared | bit-exact, 58 rows of 28 pixels, nothing written outside them | |
+| `test-top-power8x8` | 256 x 256 random scene, power uint16 with 8 x 8 looks, every pass compared | bit-exact, 93 of 396 pixels saturated, OUT_SAT set | |
+| `test-top-power1x1` | 256 x 256 random scene, a power binary32 job and then a power uint16 job on the same segment with 1 x 1 looks, `AZ_START` 155 and 219 of 256 so that both trim windows wrap, every pass of both jobs compared | bit-exact, 176 rows of 144 pixels, 6,810 saturated in uint16 | |
+| `test-top-power8x1` | the same with 8 x 1 looks | bit-exact, 22 rows of 144 pixels, 905 saturated in uint16 | |
+| `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 176 rows of 18 pixels, 789 saturated in uint16 | |
+| `test-top-update_pass` | 256 x 256 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
 | `test-top-update_start` | UPDATE of `AZ_START` one cycle before, in and one cycle after the start of passes C and D, each cycle shown hit by the counters in `lip_seq_chk` | pass C equal to the model; pass D equal to the model with the first or the second `AZ_START`, and with the first one when the UPDATE came after the start | |
 | `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | 107 checks passed; the ended job's slot taken by the SUBMIT | |
 | `test-top-nine_records` | eight jobs queued, one CMD write with SUBMIT, ABORT0 and ABORT1 whose request cycle is the cycle the active job ends | nine records in one cycle in the specified order, the new job in the ended job's slot, none lost (154 checks) | |
@@ -244,7 +259,7 @@ RD build, top level:
 | `test-top-release_raw_end` | `CH0_RELEASE` write in the cycle the raw pass of a held job completes, once behind and once beyond the floor | `CH0_RELEASE` reads the further of the two values | |
 | `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
-| `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 8 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
+| `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 2 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
 | `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h`, and every field position and shift macro of the header against the specification's tables | addresses, field positions, reset values and write behaviour as specified, 875 checks | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
@@ -274,7 +289,7 @@ CS build, top level:
 | `test-top-cs_abort_passes` | ABORT0 in T, S1, S2 and S3, each with a channel 1 CS job queued behind | every channel 0 job aborted; every channel 1 job bit-exact | |
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
 | `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
-| `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 128 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
+| `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 129 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
 | `test-top-cs_update_start`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap`, `test-top-cs_job_end` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build, `test-top-cs_job_end` included | |
 | `test-top-cs_nine_records`, `test-top-cs_record_full`, `test-top-cs_submit_empty`, `test-top-cs_abort_load`, `test-top-cs_copy_wait`, `test-top-cs_reset_copy` | the job-queue tests above in the CS build | as in the RD build (154, 94, 108, 472, 46 and 40 checks) | |
 | `test-top-cs_update_grant` | UPDATE one cycle before, in and one cycle after the load grants of S2 and S3 | fails: the load's own cycle was not reached in eight tries (see the known issues); every data and wait check passed (274) | |
