@@ -524,9 +524,9 @@ not finished, so this tree is not a release.
 - Simulation speed. About 94 % of a top-level cycle is the verilated RTL and
   its checkers, so the testbench offers little more to gain. Removing the
   checkers' whole-array sampling gave 4 to 8 %.
-- `test-top-abort_reads` and `test-top-cs_abort` see exactly 128 reads in
-  flight at the abort, so the corner turn meets the requirement with no
-  margin in passes B and S1.
+- `test-top-abort_reads` sees exactly 128 reads in flight at the abort in
+  pass B and `test-top-cs_abort` 129 in S1, so the corner turn meets the
+  requirement with a margin of at most one read.
 - The CS write error tests put errors only on group writes that are made in
   one part. Where a pending job's last pulse allows an early write, the
   number of error responses depends on the split, which the specification
