@@ -29,7 +29,20 @@ endif
 
 # Unit tests run for seconds, so their C++ is built for compile time
 UNIT_OPT ?= -O0
-VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT) $(UNIT_CACHE_FLAGS)
+VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT) $(UNIT_CACHE_FLAGS) $(UNIT_REUSE_FLAGS)
+
+# UNIT_REUSE=1 compiles the generated files without the precompiled header,
+# because ccache refuses every file that includes it, and in three groups
+# whatever the JOBS, so that a group's content does not depend on the caller.
+# The planted-bug rows use it. A one-line fault then changes only the group
+# that holds the faulty module's logic, and the other groups, mostly testbench
+# code, come from the cache of the row before. Verilator's rule still makes the
+# header, so it is only preprocessed (-E), and nothing includes it.
+UNIT_REUSE ?= 0
+ifeq ($(UNIT_REUSE),1)
+UNIT_REUSE_FLAGS := --output-groups 3 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= \
+	-MAKEFLAGS CFG_CXXFLAGS_PCH=-E
+endif
 
 # Unit C++ is compiled through ccache, so that the Verilator runtime and the
 # C models are compiled once for every unit build and planted-bug copy. The
@@ -57,7 +70,7 @@ endif
 # build flags change. A COVERAGE=1 run then rebuilds instead of reusing plain
 # binaries, and the other way round.
 SIM_STAMP := $(BUILD_DIR)/sim-flags
-SIM_KEY := $(subst -j $(JOBS),,$(VFLAGS_SIM)) $(UNIT_OPT)
+SIM_KEY := $(subst -j $(JOBS),,$(VFLAGS_SIM)) $(UNIT_OPT)$(if $(UNIT_REUSE_FLAGS), $(UNIT_REUSE_FLAGS))
 $(shell mkdir -p $(BUILD_DIR) && { echo '$(SIM_KEY)' | cmp -s - $(SIM_STAMP) || echo '$(SIM_KEY)' > $(SIM_STAMP); })
 
 # Sources that every simulation binary is rebuilt from

@@ -323,8 +323,11 @@ def run_one(row, workdir, jobs):
     open(target, "w").write("\n".join(lines))
 
     # The build and the run are separate steps, so a mutant that does not
-    # compile is never counted as killed. Coverage stays off in the copies.
-    settings = [f"BUILD_DIR={copy}/build", f"JOBS={jobs}", "COVERAGE=0", "STOP_ON_FAIL=1"]
+    # compile is never counted as killed. Coverage stays off in the copies,
+    # and each generated file is compiled on its own so that ccache can reuse
+    # the ones the fault leaves unchanged.
+    settings = [f"BUILD_DIR={copy}/build", f"JOBS={jobs}", "COVERAGE=0", "STOP_ON_FAIL=1",
+                "UNIT_REUSE=1"]
     where = f"{variant} ({why})"
     log_path = os.path.join(copy, "mutant.log")
     with open(log_path, "w") as out:
