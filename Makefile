@@ -37,7 +37,8 @@ VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT) $(UNIT_CACHE_FLAGS) $(UNIT_REUSE
 # The planted-bug rows use it. A one-line fault then changes only the group
 # that holds the faulty module's logic, and the other groups, mostly testbench
 # code, come from the cache of the row before. Verilator's rule still makes the
-# header, so it is only preprocessed (-E), and nothing includes it.
+# header, so it is only preprocessed (-E), and nothing includes it. A plain
+# unit build costs the same CPU time either way, so it keeps the defaults.
 UNIT_REUSE ?= 0
 ifeq ($(UNIT_REUSE),1)
 UNIT_REUSE_FLAGS := --output-groups 3 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= \
@@ -46,15 +47,16 @@ endif
 
 # Unit C++ is compiled through ccache, so that the Verilator runtime and the
 # C models are compiled once for every unit build and planted-bug copy. The
-# generated code rarely hits, because Verilator flattens the design and one
-# changed line reorders the members of the model's root class.
+# generated code of a plain unit build is compiled uncached (see below), and
+# only UNIT_REUSE builds share it.
 # ccache must key every object on the content of its source, its headers and
 # its command line, and nothing else. So it runs with no sloppiness and
 # without its inode cache, and every build keeps its own object folder.
 # Without sloppiness ccache refuses the files that include Verilator's
-# precompiled header and compiles them uncached, which costs little because
-# those are the generated files. The copies share the cache of the make that
-# started them, with paths taken relative to its ROOT.
+# precompiled header and compiles them uncached. In a plain unit build those
+# are the generated files, which a run builds once anyway. The copies share
+# the cache of the make that started them, with paths taken relative to its
+# ROOT.
 UNIT_CCACHE ?= $(if $(shell command -v ccache),ccache)
 ifneq ($(UNIT_CCACHE),)
 export CCACHE_DIR ?= $(BUILD_DIR)/ccache
