@@ -182,10 +182,10 @@ repeated.
 | --- | --- | --- | --- |
 | Testbench builds and lint | `tb` (RD, and instrumented RD for one test), `tb-cs` and `lint`, with `COVERAGE=1` | about 30 (earlier) | 23.9: RD 7.4, CS 9.0, instrumented RD at `-O1` 6.5, lint about 1 (earlier) |
 | Instrumented top-level test, counted in the short tests | `test-top-cov-abort_reads` | not measured | 2.8 (its plain run 1.0) |
-| Unit testbench builds and runs | `unit-bins` and every `test-<unit>`, with `COVERAGE=1` | about 35 (earlier) | not measured; ccache now compiles the runtime and the C models once |
+| Unit testbench builds and runs | `unit-bins` and every `test-<unit>`, with `COVERAGE=1` | about 35 (earlier) | 31.0, every `test-<unit>` from an empty build folder with `-j3 JOBS=3`, not pinned, load about 27; the planted-bug change left the unit build flags as they were, so this is also the figure before it |
 | Long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | about 45 (earlier) | unchanged, not rerun |
 | Short top-level tests | the other `test-top-*` | about 40 (earlier) | unchanged, not rerun |
-| Planted-bug rows | the 53 rows of `mutants` | 53 (earlier); the 6 `lip_phgen` rows 9.2 | the 6 `lip_phgen` rows 8.5; one of them run again with its elaboration and the runtime objects cached, 0.6 |
+| Planted-bug rows | the 55 rows of `mutants` | 53 (earlier, 53 rows); 48.7 before the rows shared compiled groups (`make mutants JOBS=3 -j3`, not pinned, load about 27) | 48.3 in the same way, with half the build wall time; a row after the first of its build 0.3 against 0.7 before (M09, see `dv/mutants/README.rst`) |
 | elab, formal, coverage report | `elab`, `formal`, `coverage-report` | formal about 13 (earlier) | unchanged, not rerun |
 
 Scaling the 53 rows by the `lip_phgen` ones, the suite comes to about 205
