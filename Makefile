@@ -34,11 +34,12 @@ VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT) $(UNIT_CACHE_FLAGS) $(UNIT_REUSE
 # UNIT_REUSE=1 compiles the generated files without the precompiled header,
 # because ccache refuses every file that includes it, and in three groups
 # whatever the JOBS, so that a group's content does not depend on the caller.
-# The planted-bug rows use it. A one-line fault then changes only the group
-# that holds the faulty module's logic, and the other groups, mostly testbench
-# code, come from the cache of the row before. Verilator's rule still makes the
-# header, so it is only preprocessed (-E), and nothing includes it. A plain
-# unit build costs the same CPU time either way, so it keeps the defaults.
+# The planted-bug rows use it. A one-line fault that leaves the model's
+# headers alone then changes only the groups that hold the faulty module's
+# logic, and the other groups, mostly testbench code, come from the cache of
+# an earlier row. Verilator's rule still makes the header, so it is only
+# preprocessed (-E), and nothing includes it. A plain unit build saved no CPU
+# time this way when we measured it, so it keeps the defaults.
 UNIT_REUSE ?= 0
 ifeq ($(UNIT_REUSE),1)
 UNIT_REUSE_FLAGS := --output-groups 3 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= \

@@ -324,8 +324,8 @@ def run_one(row, workdir, jobs):
 
     # The build and the run are separate steps, so a mutant that does not
     # compile is never counted as killed. Coverage stays off in the copies,
-    # and each generated file is compiled on its own so that ccache can reuse
-    # the ones the fault leaves unchanged.
+    # and the model is compiled in fixed groups, so that ccache can reuse the
+    # groups the fault leaves unchanged.
     settings = [f"BUILD_DIR={copy}/build", f"JOBS={jobs}", "COVERAGE=0", "STOP_ON_FAIL=1",
                 "UNIT_REUSE=1"]
     where = f"{variant} ({why})"
