@@ -29,19 +29,35 @@ endif
 
 # Unit tests run for seconds, so their C++ is built for compile time
 UNIT_OPT ?= -O0
-VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT) $(UNIT_CACHE_FLAGS)
+VFLAGS_UNIT = $(VFLAGS_SIM) -CFLAGS $(UNIT_OPT) $(UNIT_CACHE_FLAGS) $(UNIT_REUSE_FLAGS)
+
+# UNIT_REUSE=1 compiles the generated files without the precompiled header,
+# because ccache refuses every file that includes it, and in three groups
+# whatever the JOBS, so that a group's content does not depend on the caller.
+# The planted-bug rows use it. A one-line fault that leaves the model's
+# headers alone then changes only the groups that hold the faulty module's
+# logic, and the other groups, mostly testbench code, come from the cache of
+# an earlier row. Verilator's rule still makes the header, so it is only
+# preprocessed (-E), and nothing includes it. A plain unit build saved no CPU
+# time this way when we measured it, so it keeps the defaults.
+UNIT_REUSE ?= 0
+ifeq ($(UNIT_REUSE),1)
+UNIT_REUSE_FLAGS := --output-groups 3 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= \
+	-MAKEFLAGS CFG_CXXFLAGS_PCH=-E
+endif
 
 # Unit C++ is compiled through ccache, so that the Verilator runtime and the
 # C models are compiled once for every unit build and planted-bug copy. The
-# generated code rarely hits, because Verilator flattens the design and one
-# changed line reorders the members of the model's root class.
+# generated code of a plain unit build is compiled uncached (see below), and
+# only UNIT_REUSE builds share it.
 # ccache must key every object on the content of its source, its headers and
 # its command line, and nothing else. So it runs with no sloppiness and
 # without its inode cache, and every build keeps its own object folder.
 # Without sloppiness ccache refuses the files that include Verilator's
-# precompiled header and compiles them uncached, which costs little because
-# those are the generated files. The copies share the cache of the make that
-# started them, with paths taken relative to its ROOT.
+# precompiled header and compiles them uncached. In a plain unit build those
+# are the generated files, which a run builds once anyway. The copies share
+# the cache of the make that started them, with paths taken relative to its
+# ROOT.
 UNIT_CCACHE ?= $(if $(shell command -v ccache),ccache)
 ifneq ($(UNIT_CCACHE),)
 export CCACHE_DIR ?= $(BUILD_DIR)/ccache
@@ -57,7 +73,7 @@ endif
 # build flags change. A COVERAGE=1 run then rebuilds instead of reusing plain
 # binaries, and the other way round.
 SIM_STAMP := $(BUILD_DIR)/sim-flags
-SIM_KEY := $(subst -j $(JOBS),,$(VFLAGS_SIM)) $(UNIT_OPT)
+SIM_KEY := $(subst -j $(JOBS),,$(VFLAGS_SIM)) $(UNIT_OPT)$(if $(UNIT_REUSE_FLAGS), $(UNIT_REUSE_FLAGS))
 $(shell mkdir -p $(BUILD_DIR) && { echo '$(SIM_KEY)' | cmp -s - $(SIM_STAMP) || echo '$(SIM_KEY)' > $(SIM_STAMP); })
 
 # Sources that every simulation binary is rebuilt from
