@@ -546,8 +546,7 @@ Gate-level results
 
 These runs were made on the RTL of ``9ea4ea4``, before the job descriptor
 store and completion record changes to ``lip_seq`` and ``lip_csr``, except
-the second ``make gls-top-reset`` row and the second ``make gls-unit-out``
-row, which ran on the final RTL of that change. Times are wall times on a
+the rows marked final RTL, which ran on the RTL of that change. Times are wall times on a
 machine shared with layout runs and other builds, with our own work held to
 three cores.
 
@@ -584,6 +583,13 @@ the test fails, which is why the gate-level runs use ``LOG2_N = 9``.
      - Verilator 451 s and 3.85 GB, then the C++ 431 s with three jobs of
        at most 1.55 GB each
      - 581,015 cycles in 3,528 s (165 cycles per second), 43 MB
+   * - ``make gls-top-chain``, final RTL
+     - the same 239,684 gate cells as the second ``gls-top-reset`` row,
+       541,805 flattened
+     - ``preload: 22 passed, 0 failed``, SQNR 131.71 dB, 581,301 cycles
+     - Verilator 2,926 s and 3.55 GB, then the C++ 896 s with three jobs of
+       at most 1.09 GB each, on a machine busy with two layouts and CI
+     - 581,301 cycles in 3,331 s (174 cycles per second), 43 MB
    * - ``make gls-unit-out``
      - ``lip_out`` at ``LOG2_N = 12``, 104,185 cells (224,537 flattened)
      - ``tb_out: 517 passed, 0 failed``
@@ -625,9 +631,13 @@ The first ``lip_out`` and ``lip_fft`` builds held Verilator's memory during
 the compile. The unit targets now build in two steps, as for the whole block,
 which the second ``lip_out`` run used.
 
-``make gls-top-chain`` has not been run on the final RTL. Its build and run
-take about 75 minutes (Verilator 451 s, C++ 431 s, simulation 3,528 s),
-which did not fit in the time left once the final RTL had arrived.
+The final-RTL ``make gls-top-chain`` ran on the tree of commit ``6df6fad``
+with the probe stand-ins of ``syn/pnr/gls/lip_top_gls_probes.sv`` for the
+``lip_seq`` strobes that the job-queue tests watch (without them the
+testbench does not elaborate against the netlist). Later commits change no
+gate unit. They move the RCMC adder tree and tap multipliers into modules of
+their own and merge two identical delay lines, in units that this run keeps
+at RTL.
 
 Results
 -------

@@ -452,13 +452,13 @@ not finished, so this tree is not a release.
   because the whole 1.56 million-cell netlist does not fit in memory in
   either simulator here. `make gls-top-chain` passes the `preload` job
   through every pass at 512 x 512 on the same kind of netlist synthesized at
-  `LOG2_N = 9` (22 checks, SQNR
-  131.71 dB, the same log as on RTL), on the RTL before the job descriptor
-  store change; it has not been run on the final RTL of that change.
-  `make gls-top-reset` passes (294 checks) on both. `lip_out` and `lip_fft`
-  pass their own unit tests on their own netlists (`make gls-unit-out`,
-  `make gls-unit-fft`). `lip_rcmc` and `lip_phgen` have not been run on
-  gates for lack of a memory window (see `doc/physical.rst`).
+  `LOG2_N = 9` (22 checks, SQNR 131.71 dB, 581,301 cycles in 3,331 s), on
+  the final RTL of the job descriptor store change, and `make gls-top-reset`
+  passes (294 checks) on it. `lip_out` and `lip_fft` pass their own unit
+  tests on their own netlists (`make gls-unit-out`, `make gls-unit-fft`).
+  `lip_rcmc` (371,317 cells) and `lip_phgen` (315,731) have not been run on
+  gates for lack of a memory window next to the layouts, since each needs
+  about 5 GB (see `doc/physical.rst`).
 - CI time is not shown to fit on two cores, neither the 90 minutes aimed at
   nor the limit of 120. A whole `.ci/run` of the tree with the build changes
   above, before the job queue change (commit `f26e22e`), was started on a
