@@ -645,7 +645,65 @@ Results
 Layout results
 ~~~~~~~~~~~~~~
 
-This round ran five layouts side by side, each from its own clone of the
+The latest round ran three layouts side by side, ``route``, ``csr`` and
+``seq``, on the tree of commit ``6df6fad`` (the final RTL of the job-queue
+change, with hold repair at a 20 ps margin through ``HOLD_SLACK_MARGIN``),
+each from its own clone, pinned to six cores at a lower priority than the
+test builds that shared the machine. Every figure was printed by
+``make pnr PNR_UNIT=<unit>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PNR_UNIT``
+     - ``LOG2_N``
+     - Cells
+     - Hold buffers
+     - Macros
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Router violations
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``route``
+     - (none)
+     - 4,311
+     - 168
+     - 0
+     - +812.9, +996.6
+     - +109.9, +15.9
+     - 0
+     - 117 min
+     - 4.7 GB
+     - passed
+   * - ``csr``
+     - 14
+     - 20,067
+     - 1,665
+     - 0
+     - +144.4, +624.4
+     - +109.7, -18.3 (total -2,591.1)
+     - 0
+     - 204 min
+     - 8.3 GB
+     - failed on BC hold
+
+The margin fixed ``route``, whose outputs now keep 15.9 ps of hold at BC
+after routing. ``csr`` failed on the same kind of path with a far larger
+gap. Its worst paths at BC run from a register straight to an output
+(``job_copy_data[56]`` is the worst). The clock reaches that register at
+110 ps and its output changes at 197 ps, while the far side holds until the
+virtual clock's 215 ps. The repair after global routing reported +20.0 ps
+worst hold with 1,261 buffers, and after detailed routing BC was 38 ps
+short of that. A drop that large is more than the wires explain (``route``
+lost about 4 ps), so the repair is likely to have judged those outputs at
+one corner only. The 1,665 hold buffers are nearly all on the outputs
+``ingest_cfg``, ``job_stage`` and ``job_copy_data``. ``seq`` was still in
+its first detailed-routing optimization pass with 6,905 violations left
+when this document was written, with its router at 10.8 GB.
+
+An earlier round ran five layouts side by side, each from its own clone of the
 tree, with the constraints above and the flow's default repair cap.
 ``route``, ``csr``, ``axi`` and ``dce`` ran on the tree of commit
 ``9ea4ea4``, which has the constraints above and the RTL before the job

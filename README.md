@@ -96,15 +96,13 @@ The test command, which CI runs through `.ci/run`, is
 make -k -j$(nproc) ci JOBS=2
 ```
 
-`make ci` first builds the top-level testbenches and runs lint, with the unit
-testbenches built in the same make to fill the cores that the last long
-top-level compiles leave idle. It then runs test, elab, mutants and formal in
-one make, so that `-j` packs them onto the cores, and ends with the coverage
-report. The 2,048 x 2,048 runs and
-`test-top-sizes` set the wall time, and because their testbenches already
-exist they are the first jobs of the second make. `JOBS` is the `-j` of each
-Verilator C++ build. With `-k` every check runs to its verdict even after one
-has failed.
+`make ci` first builds the three top-level testbenches and every unit
+testbench and runs lint, in one make. It then runs the checks as parts, each
+a sub-make under one shared `-j`: the top-level tests (the 2,048 x 2,048
+runs and `test-top-sizes` first, as they set the wall time), the
+planted-bug rows, the unit tests, the proofs and the elaboration checks. It
+ends with the coverage report. `JOBS` is the `-j` of each Verilator C++
+build. With `-k` every check runs to its verdict even after one has failed.
 
 CI runs the suite once with `COVERAGE=1`, and the same run gives both the
 test verdicts and the coverage data. Every unit test is instrumented. The
@@ -127,20 +125,19 @@ runs use.
 
 Unit C++ is compiled through ccache, with the cache in `build/ccache`, so
 the Verilator runtime and the C models are compiled once for all unit builds
-and planted-bug copies. The generated code of a copy seldom hits, because
-Verilator flattens the design and one changed line reorders the members of
-the model's root class. We run ccache with no sloppiness and without its
-inode cache, so that every object is found by the content of its source,
-its headers and its command line only. Without sloppiness ccache compiles
-the files that include Verilator's precompiled header uncached, and it says
-so in `ccache -s` ("could not use precompiled header"). An earlier set-up
-that let ccache cache those files (sloppiness `pch_defines`, `time_macros`,
-`include_file_mtime` and `include_file_ctime`) once linked a stale object
-into the CS `lip_phgen` test. Every build keeps its own object folder, and
-`.ci/run` installs ccache when it is missing. The rows of one unit in the
-planted-bug table run one after another, and the elaboration that picks a
-row's build is done once per build and kept under a digest of the unchanged
-tree.
+and planted-bug copies. A planted-bug copy is built with `UNIT_REUSE=1`,
+which compiles the generated code in three fixed groups without the
+precompiled header, so that the groups a fault leaves unchanged come from
+the cache of an earlier row of the same build. We run ccache with no
+sloppiness and without its inode cache, so that every object is found by
+the content of its source, its headers and its command line only. An
+earlier set-up that let ccache cache files with the precompiled header
+(sloppiness `pch_defines`, `time_macros`, `include_file_mtime` and
+`include_file_ctime`) once linked a stale object into the CS `lip_phgen`
+test. Every build keeps its own object folder, and `.ci/run` installs ccache
+when it is missing. The rows of one unit in the planted-bug table run one
+after another, and the elaboration that picks a row's build is done once per
+build and kept under a digest of the unchanged tree.
 
 | Target | What it does |
 | --- | --- |
@@ -168,63 +165,44 @@ SymbiYosys and its solvers).
 
 ### CI time
 
-CI must finish within 120 minutes on two cores. We measured the CPU time
-(user plus system, from `/usr/bin/time`) of each part of `make ci` on its
-own, each pinned to two cores with `taskset`, on the shared eight-core
-machine at a load of about 30. CPU time stays meaningful under that load,
-but the wall times of these runs do not, and the figures are a few percent
-high for it. "Before" is the tree ahead of the build changes described
-above, "after" this tree. Figures marked "earlier" come from the earlier
-part-by-part measurement (the known issues give its runs) and were not
-repeated.
+CI must finish within 120 minutes on two cores. A whole `.ci/run` of commit
+`0ab90c7` on a clean clone, with an empty HOME and `CI=true`, pinned to two
+cores (`taskset -c 0,1`), passed in 5,285 s (88 minutes). No other build ran
+on those two cores. Two layouts and a gate-level simulation ran on the other
+six, so the memory bus and caches were shared. `make ci` prints a line
+`ci part <name>: <wall> s wall, <user> s user, <sys> s sys` as each part
+ends, and every top-level test prints the same figures for itself. The parts
+of the checks make overlap in time, so only their CPU times add up.
 
-`make ci` prints a line `ci part <name>: <wall> s wall, <user> s user,
-<sys> s sys` as each part ends: `builds` (the three top-level testbenches,
-lint and every unit testbench), then `top-tests`, `mutants`, `unit-tests`,
-`formal` and `elab`, which share the cores in one make (`checks`, their
-total), and `coverage-report`. Every top-level test prints the same figures
-for itself, so the long runs are the sum of their five lines, and because
-the parts of `checks` overlap in time only their CPU times add up.
-
-| Part | Targets | CPU before | CPU after |
+| Part | Targets | Wall (s) | CPU (min) |
 | --- | --- | --- | --- |
-| Testbench builds and lint | `tb` (RD, and instrumented RD for one test), `tb-cs` and `lint`, with `COVERAGE=1` | 23.9: RD 7.4, CS 9.0, instrumented RD at `-O1` 6.5, lint about 1; RD 8.1 when built again next to the change | 18.5: RD 6.0, CS 5.6, instrumented RD 6.2, lint 0.7, each build alone with `make -j2 JOBS=2`, not pinned. Every generated file is compiled on its own (`--output-groups 0`), so the longest single compile fell from 215 to 25 s, and the instrumented build's slow code uses the precompiled header. `test-top-chain` took -2.4, +5.0 and +3.1 % of the CPU time of the earlier build in three runs side by side |
-| Instrumented top-level test, counted in the short tests | `test-top-cov-abort_reads` | not measured | 2.8 (its plain run 1.0) |
-| Unit testbench builds and runs | `unit-bins` and every `test-<unit>`, with `COVERAGE=1` | about 35 (earlier) | 31.0, every `test-<unit>` from an empty build folder with `-j3 JOBS=3`, not pinned, load about 27; the planted-bug change left the unit build flags as they were, so this is also the figure before it |
-| Long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | about 45 (earlier) | unchanged, not rerun |
-| Short top-level tests | the other `test-top-*`, 57 targets in both builds | 45.6 (about 40 earlier) | 34.1 |
-| Planted-bug rows | the 55 rows of `mutants` | 53 (earlier, 53 rows); 48.7 before the rows shared compiled groups (`make mutants JOBS=3 -j3`, not pinned, load about 27) | 48.3 in the same way, with half the build wall time; a row after the first of its build 0.3 against 0.7 before (M09, see `dv/mutants/README.rst`) |
-| elab, formal, coverage report | `elab`, `formal`, `coverage-report` | formal about 13 (earlier) | unchanged, not rerun |
+| Builds | `tb`, `tb-cs` and the instrumented RD testbench, `lint`, every unit testbench | 1,109 | 36.8 |
+| Top-level tests | every `test-top-*` | 4,164 | 69.9 |
+| of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 47.4 |
+| of which the short tests | the other 57 `test-top-*` | | 22.5 |
+| Planted-bug rows | the 55 rows of `mutants` | 2,713 | 45.0 |
+| Unit tests | every `test-<unit>` and `test-model` | 489 | 8.1 |
+| Proofs | `formal`, 19 proofs | 542 | 9.1 |
+| Elaboration checks | `elab` | 317 | 5.4 |
+| Checks in all | the five parts above, sharing the cores | 4,169 | 137.7 |
+| Coverage report | `coverage-report` | 2 | 0.0 |
+| Whole run | `make ci` | 5,285 | 174.5 |
 
-Scaling the 53 rows by the `lip_phgen` ones, the suite comes to about 205
-CPU minutes against about 215 before, so two free cores need about 103
-minutes when make keeps both busy. The rows' own test runs are part of
-their figures and did not change. We also ran short tests at 256 x 256.
-`test-top-update_start`, `test-top-update_pass` and `test-top-preload` had
-used more CPU time (188, 78 and 180 s) than their whole runs at 512 x 512
-(164, 42 and 42 s) when they were stopped.
-
-The short top-level tests were then timed again, each simulation run as its
-`make` target runs it under `/usr/bin/time`, three at a time and not pinned,
-at a load of about 26. Their "before" is the tree ahead of the change below.
-Tests whose job size is not what they test now run the smallest job that
-SUBMIT takes, 256 x 256, on the short-pulse RD scene or the X-band CS scene,
-because the chirp of the default RD scene does not fit a 256-cell line. These
-are `test-top-update_start` (RD only), `test-top-update_pass`, the channel 1
-job of `test-top-read_error`, `test-top-abort_reads` and
+The two cores were busy for all but about two minutes of core time. Its
+cost came down from about 220 CPU minutes by three changes. Every generated
+file of the top-level builds is compiled on its own (`--output-groups 0`),
+which takes a third less CPU time than the few concatenated files and ends
+the single-file compile that ran alone for minutes. A planted-bug row
+reuses the compiled groups of the rows before it (`UNIT_REUSE=1`), which
+took a later row of the `lip_seq` build from 43.8 to 18.3 CPU seconds.
+Short tests whose job size is not what they test run the smallest job that
+SUBMIT takes, 256 x 256, on the short-pulse RD scene or the X-band CS scene
+(`test-top-update_start` in the RD build, `test-top-update_pass`, the
+channel 1 job of `test-top-read_error`, `test-top-abort_reads` and
 `test-top-write_meet`, the five `test-top-power*` tests, `test-top-cs_mode`
-and `test-top-cs_abort`. Together they went from 15.7 to 4.0 CPU minutes
-with the same checks passing. `test-top-cs_update_start` keeps 512 x 512,
+and `test-top-cs_abort`). `test-top-cs_update_start` keeps 512 x 512,
 because at 256 x 256 its aim missed two of the three cycles in six tries.
-The scene and end-to-end tests (`test-top-chain`, `test-top-preload`,
-`test-top-edge`, `test-top-saturate`, the centroid tests, `test-top-cs_chain`,
-`test-top-cs_preload` and `test-top-cs_update`) keep their sizes.
-
-A row run again after an unrelated file was touched (`make mutant-M27`)
-found its elaboration and the 7 cacheable objects in the cache, compiled the
-11 generated files that include the precompiled header, and was killed as
-before. Every one of its 16 objects was byte for byte the same as in a build
-of the same copy without ccache (`UNIT_CCACHE=`).
+The scene and end-to-end tests keep their sizes.
 
 ## Measured results
 
@@ -274,7 +252,7 @@ RD build, top level:
 | `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
 | `test-top-read_error` | channel 1 job after a read error stopped the channel 0 job | bit-exact at every pass | |
 | `test-top-abort_reads` | reads outstanding (AR minus last R beats) when ABORT0 lands in pass B while channel 1 ingests | 128; the channel 1 job bit-exact at every pass | at least 128 |
-| `test-top-point2k`, `test-top-random2k` | reads in flight at most (the "reads in flight" figure each run prints) | 229 | at least 128 |
+| `test-top-point2k`, `test-top-random2k` | reads in flight at most (the "reads in flight" figure each run prints) | 226 in each | at least 128 |
 
 CS build, top level:
 
@@ -363,20 +341,14 @@ Every unit of both builds meets 3.0 ns alone and linked, and so does every
 path between units.
 
 Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
-ports against a virtual clock 215 ps late, five layouts side by side on a
-shared machine; details, the hold buffers and the units not laid out in
-`doc/physical.rst`):
+ports against a virtual clock 215 ps late, hold repaired with a 20 ps
+margin, three layouts side by side on a shared machine; details, the hold
+buffers and the units not laid out in `doc/physical.rst`):
 
-| `PNR_UNIT` | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `route` | (none) | 4,280 | 137 | 0 | +812.9, +996.7 ps | +110.0, -1.6 ps | 0 | 186 min | 4.4 GB |
-
-`route` is routed with no violation but misses hold at BC by 1.6 ps, so it
-fails. `rcmc_sum` was killed out of memory in detailed routing, and `csr`,
-`axi` and `dce` were stopped in their first detailed-routing pass, because
-they could not finish in the machine time left. The
-earlier `lip_csr` and `lip_axi` layouts, made against the ideal clock, are
-no longer listed.
+| `PNR_UNIT` | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `route` | (none) | 4,311 | 168 | 0 | +812.9, +996.6 ps | +109.9, +15.9 ps | 0 | 117 min | 4.7 GB | passed |
+| `csr` | 14 | 20,067 | 1,665 | 0 | +144.4, +624.4 ps | +109.7, -18.3 ps | 0 | 204 min | 8.3 GB | failed, BC hold |
 
 Planted bugs (`make mutants`, deliberate test bugs): the table holds 55 rows
 drawn over every unit, 30 from the first draw, 9 from the new files of the
@@ -410,13 +382,11 @@ idle and QUIESCE rules of `lip_axi` (depth 10). `make formal-faults` shows
 that each proof fails on one planted one-line fault (21 rows, all caught
 when last run).
 
-Coverage (`make coverage`, in CI, `doc/verification.rst`): a run with every
-simulation instrumented (`COV_TOP_ALL=1`, every unit test in both builds and
-31 top-level tests, without the 2,048 x 2,048 runs) gave 4,295 of 4,295
-lines and 1,746 of 1,746 branches of `rtl/` after the listed exclusions, and
-57 of 57 cover points, before the last merges added checkers and tests.
-The `.ci/run` on six cores below printed 4,291 of 4,291 lines, 1,744 of
-1,744 branches and 57 of 57 cover points from CI's own instrumented run.
+Coverage (`make coverage`, in CI, `doc/verification.rst`): the two-core
+`.ci/run` above printed 4,353 of 4,366 lines (99.7 %), 1,777 of 1,777
+branches and 97 of 97 cover points from CI's own instrumented run, after the
+listed exclusions. The lines never run are 12 in `lip_seq` and one in
+`lip_csr` (see the known issues).
 
 ## Known issues
 
@@ -425,21 +395,24 @@ in the RTL. The release work (a clean layout of every unit, the gate-level
 run of a whole job on the final RTL, and CI within its two-core limit) is
 not finished, so this tree is not a release.
 
-- Layout. No unit or part has a passing layout on the current constraints.
-  `route` fails by 1.6 ps of hold at BC on one output after routing (the
-  flow repairs hold with zero margin before the wires are known, and a
-  margin of some 20 ps through `HOLD_SLACK_MARGIN` has not been tried).
-  `rcmc_sum` was killed out of memory in detailed routing, `csr` and `axi`
-  were stopped in their first detailed-routing pass because they could not
-  finish in the machine time left, and `dce` had not finished it.
-  `seq` on the final job-queue RTL (34,925 cells), `phgen_geo`,
+- Layout. Only `route` has a passing layout on the current constraints. The
+  layout of `csr` on the final RTL is routed with no violation and meets
+  setup at both corners, but misses hold at BC by 18.3 ps (total -2,591 ps)
+  on outputs driven straight from registers (`job_copy_data`, and the other
+  staging and configuration outputs). Its clock reaches those registers at
+  about 110 ps at BC, against the 215 ps of the virtual clock, and the hold
+  repair, which reached +20 ps after global routing, did not hold up at BC
+  after detailed routing. `seq` had not finished detailed routing when this
+  tree was written. `rcmc_sum` was killed out of memory in detailed routing
+  in an earlier round, and `axi` and `dce` were stopped in their first
+  detailed-routing pass then, so they have no result. `phgen_geo`,
   `fft_stage`, `ingest_chan`, `rcmc_mul`, `spmul_lane`, `ct` and
   `ingest_cs_chan` (32,311 to 45,917 cells) are synthesized for layout and
   have not been laid out for lack of machine time. `spmul` (73,419 cells),
   `out_power` (64,624) and `phgen_cs_geo` (130,586) are above 60,000 cells
   and cannot be split by a wrapper, because the blocks inside them are
-  written inline. `lip_csr` needs 3,062 hold buffers on the staging outputs
-  of the older RTL, which the job-queue change narrows.
+  written inline. A detailed router of `csr` or `seq` held 8 to 11 GB, so
+  no more than two layouts fit beside a CI run in 24 GB.
 - Layout constraints. The ports are timed against a virtual clock with one
   latency figure (215 ps), which cannot follow the clock tree from BC to
   WC. Outputs driven straight from registers early in the tree need about
@@ -459,25 +432,18 @@ not finished, so this tree is not a release.
   `lip_rcmc` (371,317 cells) and `lip_phgen` (315,731) have not been run on
   gates for lack of a memory window next to the layouts, since each needs
   about 5 GB (see `doc/physical.rst`).
-- CI time is not shown to fit on two cores, neither the 90 minutes aimed at
-  nor the limit of 120. A whole `.ci/run` of the tree with the build changes
-  above, before the job queue change (commit `f26e22e`), was started on a
-  clean clone with an empty HOME under `taskset -c 0,1`. For its first 56
-  minutes other builds also ran on those two cores, and after that it had
-  them alone. After 126 minutes the first make (the three top-level
-  testbenches, lint and every unit testbench) had taken 61 minutes, the four
-  2,048 x 2,048 runs, `test-top-sizes`, most short top-level tests and some
-  unit tests had passed, and no planted-bug row or proof had started, when
-  the kernel killed it with the machine out of memory (layout runs held 22
-  GB). So even allowing for the shared start, two cores need more than the
-  120 minutes, and this tree adds the job-queue tests (about 15 CPU
-  minutes in both builds) and three proofs (about 3 CPU minutes). By the
-  part-by-part CPU times under "CI time" the suite needs some 220 CPU
-  minutes. The largest parts are the planted-bug rows (about 49), the long
-  runs (about 45), the short top-level tests (about 55 with the job-queue
-  tests) and the instrumented unit tests (about 35). An earlier run on six
-  cores (`taskset -c 2-7`) took 4,415 s (74 minutes), and the last landed
-  tree ran CI in 2,189 s on eight cores.
+- CI time on two cores is 88 minutes (5,285 s, see "CI time"), two
+  minutes inside the 90 aimed at. That run had its two cores alone, but two
+  layouts and a gate-level simulation ran on the other six cores of the
+  machine, so it was not measured on an otherwise idle machine. The
+  eight-core time of this tree has not been measured. The last eight-core
+  figure, 2,690 s, is of the tree before the changes under "CI time".
+- Coverage. CI's instrumented run never runs 12 lines of `lip_seq`. Seven
+  are the `next_pass` steps after passes W, B, C, T, S1 and S2 as inlined at
+  RESUME, because the unit test resumes a held job only after passes R and
+  A, and three are a stop by an error or ABORT while a job is held. The
+  top-level tests that hold after later passes are not instrumented. One line of `lip_csr`, the write of `JOB_AUX_BASE_HI`, is
+  run only by `test-top-regmap`, which is not instrumented either.
 - Coverage in CI counts the unit tests and one instrumented top-level test
   (`test-top-abort_reads`). The other top-level tests run plain, because an
   instrumented top-level testbench runs about four times slower. With every
