@@ -850,8 +850,8 @@ The following have no finished layout. Cell counts are from the flow's own
 synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
 * ``lip_seq`` on the final RTL of the job-queue change (34,925 cells, the
-  slot parameter sets in a RAM). Every layout slot was taken from the time
-  its RTL was final until after the last start that could end in time.
+  slot parameter sets in a RAM), whose layout had not finished detailed
+  routing when this document was written.
 * ``phgen_geo`` (32,311 cells), ``fft_stage`` (33,774), ``ingest_chan``
   (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,747), ``ct``
   (45,917) and ``ingest_cs_chan`` (45,837), for lack of machine time. Each
@@ -877,9 +877,9 @@ synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
   ``lip_phgen``, and the packing and writer of ``lip_out``.
 * ``lip_ingest`` as a whole, which is two channels of 35,118 cells in the RD
   build. One channel stands for both.
-* ``lip_csr`` on the final RTL of the job-queue change, which narrows its
-  staging output. The running ``csr`` layout is on ``9ea4ea4``.
-* ``route`` passed everything but 1.6 ps of hold at BC, as described above.
+* ``lip_csr``, whose layout on the final RTL misses hold at BC, as
+  described above. The narrower staging output took its hold buffers from
+  3,062 to 1,665.
 
 ``make gls-csr`` passed with 53 checks on the synthesized ``lip_csr`` of the
 register map with 16 geometry words and has not been run on the current one.
