@@ -882,4 +882,8 @@ synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
   3,062 to 1,665.
 
 ``make gls-csr`` passed with 53 checks on the synthesized ``lip_csr`` of the
-register map with 16 geometry words and has not been run on the current one.
+register map with 16 geometry words. On the current RTL it does not compile:
+Icarus 13 stops with an internal assertion on ``prm_row_write`` in
+``lip_pkg``, whose loop writes ``result.geo[2*pair]``, an element of an array
+member of a packed structure, under a loop index. The target would need
+Verilator, as the other gate-level runs use, and has not been run.
