@@ -607,9 +607,13 @@ All 57 cover points were hit. The two top-level points are hit by
 ``test-top-abort_reads`` alone. ``test-top-cs_abort`` also aborts channel 0
 with 128 reads in flight, but channel 1 has no job queued at that moment.
 ``lip_top`` has no procedural code, so it has no line or branch points.
-``make ci`` in its own configuration, with plain top-level testbenches, has
-not been run end to end. Of its parts, ``test-top-cov-abort_reads`` was run
-alone on the instrumented RD testbench and hit both top-level cover points.
+The table above is from an earlier run with every simulation instrumented,
+before the job-queue change added cover points and lines. CI's own
+configuration, with plain top-level testbenches and
+``test-top-cov-abort_reads`` instrumented, ran end to end in the two-core
+``.ci/run`` of commit ``0ab90c7``: 97 of 97 cover points, 4,353 of 4,366
+lines and 1,777 of 1,777 branches. The 13 lines it never ran are listed in
+the README's known issues.
 
 Top-level tests in the run, all passed: ``abort_reads``, ``read_error``,
 ``chain``, ``preload``, ``edge``, ``centroid-high``, ``centroid-low``,
