@@ -60,15 +60,23 @@ pnr-elab:
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GLS_NETLIST = $(BUILD_DIR)/pnr/$*/results/asap7/lip_$*/base/1_2_yosys.v
 
+# The testbench is compiled against lip_pkg with its functions left out.
+# Icarus 13 aborts on the geometry loops of prm_row and prm_row_write, and
+# the netlist and testbench need only the package's types and constants.
+GLS_PKG = $(BUILD_DIR)/gls-$*/lip_pkg_types.sv
+
 gls-%:
 	@test -f $(GLS_NETLIST) || $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk \
 		PNR_UNIT=$* WORK_HOME=$(BUILD_DIR)/pnr/$* NUM_CORES=$(PNR_CORES) $(GLS_NETLIST)
 	@mkdir -p $(BUILD_DIR)/gls-$*
-	iverilog -g2012 -o $(BUILD_DIR)/gls-$*/sim.vvp -s lip_$*_gls_tb rtl/lip_pkg.sv $(GLS_CELLS) \
+	awk '/^[ \t]*function[ \t]/ {skip = 1} !skip {print} /^[ \t]*endfunction/ {skip = 0}' rtl/lip_pkg.sv > $(GLS_PKG)
+	/usr/bin/time -a -o /dev/stdout -f "gls-$*: Icarus compile took %e s, %M kB" \
+		iverilog -g2012 -o $(BUILD_DIR)/gls-$*/sim.vvp -s lip_$*_gls_tb $(GLS_PKG) $(GLS_CELLS) \
 		$(GLS_NETLIST) syn/pnr/gls/lip_$*_gls_tb.sv 2> $(BUILD_DIR)/gls-$*/iverilog.log \
 		|| { cat $(BUILD_DIR)/gls-$*/iverilog.log; exit 1; }
-	vvp -n $(BUILD_DIR)/gls-$*/sim.vvp | tee $(BUILD_DIR)/gls-$*/sim.log
-	@grep -q "gls: [0-9]* passed, 0 failed" $(BUILD_DIR)/gls-$*/sim.log
+	set -o pipefail && /usr/bin/time -f "gls-$*: simulation took %e s, %M kB" \
+		vvp -n $(BUILD_DIR)/gls-$*/sim.vvp 2>&1 | tee $(BUILD_DIR)/gls-$*/sim.log
+	@grep -q "^lip_$* gls: [1-9][0-9]* passed, 0 failed" $(BUILD_DIR)/gls-$*/sim.log
 
 # Gate-level runs of the whole RD block, synthesized by make synth-rd at the
 # smallest size at which the preload test submits a legal job (512 x 512, as
