@@ -468,7 +468,19 @@ pulses to ``lip_seq``, the ingest enables, ``quiesce`` and ``irq``) is known
 in the first three cycles after reset and after one APB read. The read of
 the ID register must return ``LIP_ID``. The netlist comes from the synthesis
 step of ``make pnr PNR_UNIT=csr``, and the target runs that step alone if the
-netlist is missing.
+netlist is missing. Note that an existing netlist is used as it is, so after
+an RTL change it must be removed (``make pnr-clean PNR_UNIT=csr``) first.
+
+Icarus 13 cannot compile the geometry loops of ``prm_row`` and
+``prm_row_write`` in ``lip_pkg``. It aborts with an internal assertion on the
+write of ``result.geo[2*pair]``, an element of an array member of a packed
+structure under a loop index. The netlist is flat gates and the testbench
+uses only the package's types and constants (``LIP_ID`` among them), so the
+target compiles the testbench against a copy of ``lip_pkg`` with every
+function removed (``build/gls-csr/lip_pkg_types.sv``, written by ``awk`` in
+the recipe). The flip-flops still start at X and every check is unchanged.
+The target prints ``lip_csr gls: <n> passed, <m> failed`` and fails unless at
+least one check passed and none failed.
 
 The whole block is checked on the netlist of ``make synth-rd`` at
 ``LOG2_N = 9``. That is the smallest size at which the ``preload`` test
@@ -602,6 +614,13 @@ the test fails, which is why the gate-level runs use ``LOG2_N = 9``.
      - Verilator 158 s and 1.19 GB, then the C++ 79 s with two jobs and
        0.72 GB
      - 324,952 cycles in 157 s
+   * - ``make gls-csr``, RTL of ``da9c7ac``
+     - ``lip_csr`` at ``LOG2_N = 14`` from the flow's synthesis step, 16,401
+       cells with 2,213 flip-flops
+     - ``lip_csr gls: 53 passed, 0 failed``
+     - synthesis 139 s, Icarus compile 4.3 s and 189 MB, the whole target
+       156 s and 192 MB at most
+     - 1.6 s, 66 MB
    * - ``make gls-unit-fft``
      - ``lip_fft`` at ``LOG2_N = 12``, 260,761 cells (620,773 flattened)
      - ``lip_fft: 84 passed, 0 failed``, sizes 256 to 4,096 in both
@@ -609,6 +628,13 @@ the test fails, which is why the gate-level runs use ``LOG2_N = 9``.
      - flattening 117 s and 3.04 GB, Verilator and C++ in one step 464 s
        and 3.31 GB
      - 190,882 cycles in 573 s
+
+Two copies of the ``lip_csr`` testbench, each with one expectation broken,
+were run through the same recipe to confirm that the checks can fail. One
+expects ``LIP_ID`` with bit 0 inverted and reports 52 passed and 1 failed.
+The other also checks the control outputs 0.1 ns after the start, before the
+first clock edge, and reports 11 of them as X (55 passed, 11 failed). Both
+runs ended with ``$fatal`` and a failed target.
 
 The synthesis for these runs is fast next to the simulation. The eight gate
 units at ``LOG2_N = 9`` took 478 s with one job, ``lip_fft`` at
@@ -880,10 +906,3 @@ synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 * ``lip_csr``, whose layout on the final RTL misses hold at BC, as
   described above. The narrower staging output took its hold buffers from
   3,062 to 1,665.
-
-``make gls-csr`` passed with 53 checks on the synthesized ``lip_csr`` of the
-register map with 16 geometry words. On the current RTL it does not compile:
-Icarus 13 stops with an internal assertion on ``prm_row_write`` in
-``lip_pkg``, whose loop writes ``result.geo[2*pair]``, an element of an array
-member of a packed structure, under a loop index. The target would need
-Verilator, as the other gate-level runs use, and has not been run.
