@@ -246,6 +246,26 @@ module tb_seq #(
     end
   end
 
+  // Job events that lip_csr turns into IRQ_STATUS bits, and the last pass
+  // start. An event may come a cycle after the record or HELD that it goes
+  // with, so the checks of these counts wait two cycles.
+  int done_events = 0;
+  int error_events = 0;
+  int hold_events = 0;
+  pass_t started_pass = PASS_NONE;
+  longint started_cycle = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (job.job_done) done_events++;
+      if (job.job_error) error_events++;
+      if (job.hold_event) hold_events++;
+      if (pass.ctl.start) begin
+        started_pass  <= pass.ctl.pass;
+        started_cycle <= cycle;
+      end
+    end
+  end
+
   // Pass start monitor
   logic [31:0] seg_last;
   always @(posedge clk) begin
@@ -1025,6 +1045,202 @@ module tb_seq #(
     end
   endtask
 
+  task automatic wait_held(string what);
+    int guard = 0;
+    while (!job.held && guard < 5000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check({what, " held"}, job.held, 1);
+  endtask
+
+  // RESUME as a one-cycle request, and the cycle that samples it
+  task automatic pulse_resume(output longint request);
+    @(negedge clk);
+    job.resume = 1'b1;
+    request = cycle;
+    @(negedge clk);
+    job.resume = 1'b0;
+  endtask
+
+  // The raw pass of the head job is complete at its hold, so its P0 no
+  // longer holds the release point
+  function automatic void raw_pass_done();
+    if (!queue[0].raw_done) begin
+      queue[0].raw_done = 1;
+      floor_pt[queue[0].prm.channel] = further(
+        floor_pt[queue[0].prm.channel],
+        queue[0].prm.p0 + (32'd1 << queue[0].prm.log2_np) - 32'(queue[0].prm.aperture)
+      );
+      update_rp();
+    end
+  endfunction
+
+  // RESUME at every hold of a stepped job, with a job of the other channel
+  // queued behind it. The load of the next pass is asked for in the cycle
+  // after the request cycle of RESUME and granted at once, because no copy
+  // runs, so the pass starts 30 cycles after that request cycle.
+  task automatic test_resume_held();
+    done_valid = 2'b11;
+    done_count = '{32'd4_000_000, 32'd4_000_000};
+    busy_max = 15;
+    for (int round = 0; round < 2; round++) begin
+      pass_t finished;
+      int done0;
+      int error0;
+      int hold0;
+      done0 = done_events;
+      error0 = error_events;
+      hold0 = hold_events;
+      @(negedge clk);
+      job.step = 1'b1;
+      pulse_submit(base_job(round[0], 32'(3_000_000 + 2000 * round), 16'(16'h700 + 2 * round)),
+                   RSN_OK, "stepped job");
+      pulse_submit(base_job(!round[0], 32'(3_000_000 + 2000 * round), 16'(16'h701 + 2 * round)),
+                   RSN_OK, "queued behind a held job");
+      finished = P_FIRST;
+      for (int k = 0; k < PASSES - 1; k++) begin
+        string what;
+        int starts0;
+        int grants0;
+        int guard = 0;
+        longint request;
+        what = $sformatf("hold after %s, round %0d", finished.name(), round);
+        wait_held(what);
+        check({what, " shows the finished pass"}, job.active_pass, finished);
+        check({what, " slot"}, job.active_slot, queue[0].slot);
+        check({what, " with no unit busy"}, pass.busy, 0);
+        if (finished == P_RAW) begin
+          raw_pass_done();
+          check_rp(what);
+        end
+
+        // Round 0 waits in the hold, round 1 resumes in the next cycle
+        starts0 = starts;
+        grants0 = grants;
+        wait_cycles(round == 0 ? 40 + 13 * k : 1);
+        check({what, " no load while held"}, grants - grants0, 0);
+        check({what, " no start while held"}, starts - starts0, 0);
+        check({what, " still held"}, job.held, 1);
+        check({what, " HOLD events"}, hold_events - hold0, k + 1);
+
+        first_grant = -1;
+        pulse_resume(request);
+        if (k == PASSES - 2) job.step = 1'b0;
+        while (starts == starts0 && guard < 200) begin
+          @(negedge clk);
+          guard++;
+        end
+        check({what, " load granted in the cycle after RESUME"}, first_grant - request, 1);
+        check({what, " next pass 30 cycles after RESUME"}, started_cycle - request, 30);
+        check({what, " next pass in program order"}, started_pass, model_next(finished));
+        check({what, " not held after RESUME"}, job.held, 0);
+        finished = model_next(finished);
+      end
+      finish_head(0, '0, '0, "stepped job");
+      finish_head(0, '0, '0, "queued behind a held job");
+      wait_cycles(2);
+      check($sformatf("HOLD events of a stepped job, round %0d", round), hold_events - hold0,
+            PASSES - 1);
+      check($sformatf("JOB_DONE events, round %0d", round), done_events - done0, 2);
+      check($sformatf("no JOB_ERROR event, round %0d", round), error_events - error0, 0);
+      check_records("resume at every hold");
+    end
+  endtask
+
+  // ABORT, and an error response, while a stepped job waits for RESUME after
+  // each pass but the last. Jobs of both channels wait behind it.
+  task automatic test_stop_held();
+    pass_t held_pass;
+    done_valid = 2'b11;
+    done_count = '{32'd5_000_000, 32'd5_000_000};
+    busy_max = 12;
+    held_pass = P_FIRST;
+    for (int k = 0; k < PASSES - 1; k++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic channel;
+        logic [31:0] p0;
+        logic [15:0] tag;
+        string what;
+        pass_t p;
+        int starts0;
+        int done0;
+        int error0;
+        int hold0;
+        channel = 1'(k + kind);
+        p0 = 32'(4_000_000 + 8000 * k + 4000 * kind);
+        tag = 16'(16'h800 + 16 * k + 4 * kind);
+        what = $sformatf("%s while held after %s", (kind == 0) ? "ABORT" : "error", held_pass.name());
+        hold0 = hold_events;
+        @(negedge clk);
+        job.step = 1'b1;
+        pulse_submit(base_job(channel, p0, tag), RSN_OK, what);
+        pulse_submit(base_job(!channel, p0, tag + 16'd1), RSN_OK, {what, ", other channel"});
+        pulse_submit(base_job(channel, p0 + 1000, tag + 16'd2), RSN_OK, {what, ", same channel"});
+
+        // Step to the hold after pass k
+        p = P_FIRST;
+        for (int i = 0; i <= k; i++) begin
+          longint request;
+          wait_held(what);
+          if (p == P_RAW) raw_pass_done();
+          if (i < k) begin
+            pulse_resume(request);
+            p = model_next(p);
+          end
+        end
+        wait_cycles(3 + 5 * k);
+        check({what, ": held pass"}, job.active_pass, held_pass);
+        check({what, ": HOLD events"}, hold_events - hold0, k + 1);
+        check({what, ": still held"}, job.held, 1);
+
+        starts0 = starts;
+        done0 = done_events;
+        error0 = error_events;
+        @(negedge clk);
+        job.step = 1'b0;
+        if (kind == 0) begin
+          job.abort[channel] = 1'b1;
+          @(negedge clk);
+          job.abort = '0;
+          push_record(queue[2], 1, '0, '0);
+          queue.delete(2);
+          update_rp();
+          finish_head(1, '0, '0, what);
+          wait_cycles(2);
+          expect_true({what, ": JOB_ERROR"}, error_events - error0 >= 1);
+        end else begin
+          job_status_t status;
+          addr_t address;
+          status = '0;
+          status.read_err = !k[0];
+          status.write_err = k[0];
+          status.err_resp = k[0] ? RESP_DECERR : RESP_SLVERR;
+          address = 40'(40'h30_0000_0000 + 64 * (16 * k + kind));
+          evt.axi_err = 1'b1;
+          evt.axi_err_write = k[0];
+          evt.axi_err_resp = status.err_resp;
+          evt.axi_err_addr = address;
+          @(negedge clk);
+          evt.axi_err = 1'b0;
+          finish_head(0, status, address, what);
+          wait_cycles(2);
+          check({what, ": one JOB_ERROR"}, error_events - error0, 1);
+        end
+        check({what, ": no pass start after the stop"}, starts - starts0, 0);
+        check({what, ": not held after the end"}, job.held, 0);
+        check({what, ": no JOB_DONE"}, done_events - done0, 0);
+
+        drain_normal({what, ", jobs behind"});
+        wait_cycles(2);
+        check({what, ": no hold after the stop"}, hold_events - hold0, k + 1);
+        check({what, ": JOB_DONE of the jobs behind"}, done_events - done0, 2 - (kind == 0));
+        check_records(what);
+      end
+      held_pass = model_next(held_pass);
+    end
+  endtask
+
   // Error stop and abort with queued jobs
   task automatic test_stops();
     int stops0;
@@ -1413,6 +1629,10 @@ module tb_seq #(
     test_copy_meets_load();
     $display("tb_seq: error and abort in every pass");
     test_every_pass();
+    $display("tb_seq: RESUME at every hold");
+    test_resume_held();
+    $display("tb_seq: stop while held");
+    test_stop_held();
     $display("tb_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_seq failed");
     $finish;
@@ -1426,7 +1646,7 @@ module tb_seq #(
   // First-failure stop and cycle watchdog
   tb_watchdog #(
       .NAME ("tb_seq"),
-      .LIMIT(CS ? 64'd34_000 : 64'd48_000)
+      .LIMIT(CS ? 64'd39_000 : 64'd59_000)
   ) u_watchdog (
       .clk        (clk),
       .passed     (passed),
