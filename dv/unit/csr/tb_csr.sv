@@ -898,6 +898,27 @@ module tb_csr;
     expect_read("channel 0 untouched", 16'h210, 32'h0);
   endtask
 
+  // JOB_AUX_BASE_HI keeps address bits 39:32 in bits 7:0, and bits 31:8 read as 0
+  task automatic test_aux_base();
+    logic [31:0] neighbors[3];
+    logic [15:0] neighbor_addr[3] = '{16'h144, 16'h130, 16'h180};
+    foreach (neighbor_addr[i]) rd(neighbor_addr[i], neighbors[i]);
+    wr(16'h148, 32'h1357_9BC0);
+    wr(16'h14C, 32'hFFFF_FFFF);
+    expect_read("AUX_BASE_HI all ones", 16'h14C, 32'h0000_00FF);
+    wr(16'h14C, 32'hA5A5_A53C);
+    expect_read("AUX_BASE_HI keeps bits 7:0", 16'h14C, 32'h0000_003C);
+    wr(16'h14C, 32'hFFFF_FF00, 4'b1110);
+    expect_read("AUX_BASE_HI upper bytes only", 16'h14C, 32'h0000_003C);
+    wr(16'h14C, 32'h0000_00C9, 4'b0001);
+    expect_read("AUX_BASE_HI low byte only", 16'h14C, 32'h0000_00C9);
+    expect_read("AUX_BASE_LO untouched by HI", 16'h148, 32'h1357_9BC0);
+    foreach (neighbor_addr[i]) begin
+      expect_read($sformatf("AUX_BASE_HI writes leave %04h", neighbor_addr[i]), neighbor_addr[i],
+                  neighbors[i]);
+    end
+  endtask
+
   initial begin
     stand_in_reset();
     build_map();
@@ -914,13 +935,16 @@ module tb_csr;
     test_release();
     test_wide_counters();
     test_copy();
+    test_aux_base();
 
     // Reset in mid-traffic clears the registers again
     wr(16'h028, 32'h3FF7);
     wr(16'h114, 32'hDEAD_BEEF);
+    wr(16'h14C, 32'h0000_00E7);
     stand_in_reset();
     test_reset();
     expect_read("IRQ_ENABLE after second reset", 16'h028, 32'h0);
+    expect_read("JOB_AUX_BASE_HI after second reset", 16'h14C, 32'h0);
 
     $display("tb_csr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_csr failed");
