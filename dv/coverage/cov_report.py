@@ -15,14 +15,20 @@ def read_exclusions(path):
             if not text.strip() or text.startswith("#"):
                 continue
             fields = text.rstrip("\n").split("\t")
-            if len(fields) != 3 or not fields[2].strip():
-                sys.exit(f"{path}:{number}: want file, lines and reason separated by tabs")
-            pattern, lines, reason = fields
+            if len(fields) != 4 or not fields[3].strip():
+                sys.exit(f"{path}:{number}: want file, lines, first line and reason separated by tabs")
+            pattern, lines, anchor, reason = fields
             if lines == "all":
                 span = None
             else:
                 low, _, high = lines.partition("-")
                 span = (int(low), int(high or low))
+                # A line range goes stale when the file above it changes, so
+                # its first line must still read as when the row was written
+                with open(pattern) as source:
+                    first = source.read().split("\n")[span[0] - 1]
+                if anchor.strip() not in first:
+                    sys.exit(f"{path}:{number}: line {span[0]} of {pattern} no longer reads '{anchor.strip()}'")
             rows.append({"pattern": pattern, "span": span, "where": f"{path}:{number}", "used": False})
     return rows
 
