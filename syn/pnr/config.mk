@@ -83,9 +83,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Hold repair aims 50 ps above zero. It runs on the global-route parasitics,
-# which overstate the clock wires. In lip_csr the fast-corner clock reached
-# the job_copy_data registers at 138 ps with those parasitics and at 110 ps
-# after detailed routing, so its register-driven outputs lost 38 ps of hold
-# after a repair to +20 ps.
-export HOLD_SLACK_MARGIN = 50
+# Hold repair aims 20 ps above zero, because it runs on the global-route
+# parasitics. Detailed routing moved the fast-corner hold slack of
+# lip_route's ct_wr_valid output by a few picoseconds, to -1.6 ps, after a
+# repair to 0.
+export HOLD_SLACK_MARGIN = 20
