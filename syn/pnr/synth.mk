@@ -5,7 +5,7 @@ PNR_DIR = $(BUILD_DIR)/pnr/$(PNR_UNIT)
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk \
 	PNR_UNIT=$(PNR_UNIT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-check pnr-clean pnr-synth pnr-elab
+.PHONY: pnr pnr-check pnr-clean pnr-ports pnr-synth pnr-elab
 
 pnr:
 	@mkdir -p $(PNR_DIR)
@@ -23,6 +23,13 @@ pnr-check:
 
 pnr-clean:
 	rm -rf $(PNR_DIR)
+
+# A finished layout timed again with its ports under the layout's own
+# constraints, a virtual clock 215 ps late, and flop clock pins
+pnr-ports:
+	@$(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/syn/pnr/ports.tcl RUN_LOG_NAME_STEM=8_ports > /dev/null 2>&1 \
+		|| { echo "pnr-ports $(PNR_UNIT): timing script failed, see $(PNR_DIR)/logs"; exit 1; }
+	@grep "^ports " $(PNR_DIR)/logs/asap7/lip_$(PNR_UNIT)/base/8_ports.log
 
 # The flow's synthesis step alone, for the cell count of a unit or part
 pnr-synth:
