@@ -513,7 +513,6 @@ static int pass_raw_azimuth(struct lip_model *model)
     unsigned cells = lip_job_range_cells(job);
     unsigned pulses = lip_job_pulses(job);
     unsigned blocks = cells / LIP_DCE_BLOCK;
-    uint32_t slot_mask = (uint32_t)((1ull << channel->log2_slots) - 1);
     uint32_t *raw = malloc((size_t)cells * pulses * sizeof *raw);
     uint32_t *line = malloc((size_t)2 * pulses * sizeof *line);
     uint32_t *aux = malloc((size_t)2 * cells * pulses * sizeof *aux);
@@ -525,13 +524,8 @@ static int pass_raw_azimuth(struct lip_model *model)
 
     /* Slot checks and the raw samples, pulse-major */
     for (p = 0; p < pulses; p++) {
-        uint32_t count = job->p0 + p;
-        uint32_t slot = count & slot_mask;
-        uint64_t status = channel->status_base + (uint64_t)slot * 8;
+        uint32_t slot = lip_model_check_slot(model, p);
 
-        if (lip_memory_read_word(model->memory, status) != count ||
-            lip_memory_read_word(model->memory, status + 4) != 0)
-            model->status.slot_bad_count++;
         for (r = 0; r < cells; r++)
             raw[(size_t)p * cells + r] = lip_memory_read_word(
                 model->memory, lip_cs_ring_address(channel, slot, r));
@@ -539,18 +533,8 @@ static int pass_raw_azimuth(struct lip_model *model)
 
     /* Lag-one correlation, exact in 64 bits whatever the order */
     for (p = 1; p < pulses; p++)
-        for (r = 0; r < cells; r++) {
-            uint32_t now = raw[(size_t)p * cells + r];
-            uint32_t before = raw[(size_t)(p - 1) * cells + r];
-            int64_t i0 = (int16_t)(before & 0xFFFFu);
-            int64_t q0 = (int16_t)(before >> 16);
-            int64_t i1 = (int16_t)(now & 0xFFFFu);
-            int64_t q1 = (int16_t)(now >> 16);
-            uint64_t *sum = (uint64_t *)&model->dce[2 * (r / LIP_DCE_BLOCK)];
-
-            sum[0] += (uint64_t)(i1 * i0 + q1 * q0);
-            sum[1] += (uint64_t)(q1 * i0 - i1 * q0);
-        }
+        lip_model_correlate(model, &raw[(size_t)(p - 1) * cells],
+                            &raw[(size_t)p * cells]);
 
     /* Azimuth line of every range cell */
     for (r = 0; r < cells; r++) {
@@ -574,15 +558,8 @@ static int pass_raw_azimuth(struct lip_model *model)
     }
     lip_memory_write_words(model->memory, job->aux_base, aux,
                            (size_t)2 * cells * pulses);
+    lip_model_write_dce(model);
 
-    for (k = 0; k < 2 * blocks; k++) {
-        uint64_t value = (uint64_t)model->dce[k];
-
-        lip_memory_write_word(model->memory, job->dce_base + 8 * k,
-                              (uint32_t)value);
-        lip_memory_write_word(model->memory, job->dce_base + 8 * k + 4,
-                              (uint32_t)(value >> 32));
-    }
     free(raw);
     free(line);
     free(aux);
@@ -599,7 +576,6 @@ static int pass_scaling(struct lip_model *model)
     unsigned pulses = lip_job_pulses(job);
     uint32_t *line = malloc((size_t)2 * cells * sizeof *line);
     uint32_t *work = malloc((size_t)2 * valid * pulses * sizeof *work);
-    uint32_t *strip = malloc((size_t)4 * pulses * sizeof *strip);
     double *line_f64 = malloc((size_t)2 * cells * sizeof *line_f64);
     unsigned bin, r, j, pair;
 
@@ -684,24 +660,12 @@ static int pass_scaling(struct lip_model *model)
     }
 
     /* Work buffer in the corner-turn layout, one cell pair at a time */
-    for (pair = 0; pair < valid / 2; pair++) {
-        const uint32_t *even = &work[(size_t)4 * pair * pulses];
-        const uint32_t *odd = &work[(size_t)2 * (2 * pair + 1) * pulses];
-        unsigned p;
-
-        for (p = 0; p < pulses; p++) {
-            strip[4 * p] = even[2 * p];
-            strip[4 * p + 1] = even[2 * p + 1];
-            strip[4 * p + 2] = odd[2 * p];
-            strip[4 * p + 3] = odd[2 * p + 1];
-        }
-        lip_memory_write_words(model->memory,
-                               lip_job_work_address(job, 2 * pair, 0), strip,
-                               (size_t)4 * pulses);
-    }
+    for (pair = 0; pair < valid / 2; pair++)
+        lip_model_write_cell_pair(
+            model, pair, &work[(size_t)4 * pair * pulses],
+            &work[(size_t)2 * (2 * pair + 1) * pulses]);
     free(line);
     free(work);
-    free(strip);
     free(line_f64);
     return 0;
 }

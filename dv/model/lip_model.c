@@ -455,8 +455,8 @@ static void read_cell_pair(const struct lip_model *model,
     free(strip);
 }
 
-static void write_cell_pair(const struct lip_model *model, unsigned pair,
-                            const uint32_t *even, const uint32_t *odd)
+void lip_model_write_cell_pair(const struct lip_model *model, unsigned pair,
+                               const uint32_t *even, const uint32_t *odd)
 {
     unsigned pulses = lip_job_pulses(&model->job);
     uint32_t *strip = malloc((size_t)4 * pulses * sizeof *strip);
@@ -525,10 +525,10 @@ static int pass_reference(struct lip_model *model)
     return 0;
 }
 
-/* Pass A: range compression of the ring segment, with the raw correlation */
+/* Raw pass steps, shared with the CS build */
 
-static void correlate_raw(struct lip_model *model, const uint32_t *previous,
-                          const uint32_t *current)
+void lip_model_correlate(struct lip_model *model, const uint32_t *previous,
+                         const uint32_t *current)
 {
     unsigned n = lip_job_range_cells(&model->job);
     unsigned r;
@@ -539,12 +539,45 @@ static void correlate_raw(struct lip_model *model, const uint32_t *previous,
         int64_t q0 = (int16_t)(previous[r] >> 16);
         int64_t i1 = (int16_t)(current[r] & 0xFFFFu);
         int64_t q1 = (int16_t)(current[r] >> 16);
-        int64_t *sum = &model->dce[2 * (r / LIP_DCE_BLOCK)];
+        uint64_t *sum = (uint64_t *)&model->dce[2 * (r / LIP_DCE_BLOCK)];
 
-        sum[0] += i1 * i0 + q1 * q0;
-        sum[1] += q1 * i0 - i1 * q0;
+        sum[0] += (uint64_t)(i1 * i0 + q1 * q0);
+        sum[1] += (uint64_t)(q1 * i0 - i1 * q0);
     }
 }
+
+uint32_t lip_model_check_slot(struct lip_model *model, unsigned pulse)
+{
+    const struct lip_channel *channel = &model->channel;
+    uint32_t count = model->job.p0 + pulse;
+    uint32_t slot = count & (uint32_t)((1ull << channel->log2_slots) - 1);
+    uint64_t status = channel->status_base + (uint64_t)slot * 8;
+    uint32_t held = lip_memory_read_word(model->memory, status);
+    uint32_t flags = lip_memory_read_word(model->memory, status + 4);
+
+    /* Reserved flag bits included, as the word must be clean */
+    if (held != count || flags != 0)
+        model->status.slot_bad_count++;
+    return slot;
+}
+
+void lip_model_write_dce(const struct lip_model *model)
+{
+    unsigned blocks = lip_job_range_cells(&model->job) / LIP_DCE_BLOCK;
+    uint64_t base = model->job.dce_base;
+    unsigned k;
+
+    /* Real word first, little-endian 64-bit */
+    for (k = 0; k < 2 * blocks; k++) {
+        uint64_t value = (uint64_t)model->dce[k];
+
+        lip_memory_write_word(model->memory, base + 8 * k, (uint32_t)value);
+        lip_memory_write_word(model->memory, base + 8 * k + 4,
+                              (uint32_t)(value >> 32));
+    }
+}
+
+/* Pass A: range compression of the ring segment, with the raw correlation */
 
 static int pass_range(struct lip_model *model)
 {
@@ -554,7 +587,6 @@ static int pass_range(struct lip_model *model)
     unsigned cells = lip_job_valid_cells(job);
     unsigned pulses = lip_job_pulses(job);
     unsigned blocks = n / LIP_DCE_BLOCK;
-    uint32_t slot_mask = (uint32_t)((1ull << channel->log2_slots) - 1);
     uint32_t *raw = malloc(n * sizeof *raw);
     uint32_t *previous = malloc(n * sizeof *previous);
     uint32_t *line = malloc(2 * n * sizeof *line);
@@ -566,21 +598,13 @@ static int pass_range(struct lip_model *model)
     model->status.slot_bad_count = 0;
 
     for (p = 0; p < pulses; p++) {
-        uint32_t count = job->p0 + p;
-        uint32_t slot = count & slot_mask;
-        uint64_t status = channel->status_base + (uint64_t)slot * 8;
-        uint32_t held = lip_memory_read_word(model->memory, status);
-        uint32_t flags = lip_memory_read_word(model->memory, status + 4);
-
-        /* Slot check, reserved flag bits included as the word must be clean */
-        if (held != count || flags != 0)
-            model->status.slot_bad_count++;
+        uint32_t slot = lip_model_check_slot(model, p);
 
         lip_memory_read_words(model->memory,
                               channel->ring_base + (uint64_t)slot * n * 4, raw,
                               n);
         if (p > 0)
-            correlate_raw(model, previous, raw);
+            lip_model_correlate(model, previous, raw);
         memcpy(previous, raw, n * sizeof *raw);
 
         /* Bit-true */
@@ -617,18 +641,11 @@ static int pass_range(struct lip_model *model)
     }
 
     for (r = 0; r + 1 < cells; r += 2)
-        write_cell_pair(model, r / 2, &work[(size_t)2 * r * pulses],
-                        &work[(size_t)2 * (r + 1) * pulses]);
+        lip_model_write_cell_pair(model, r / 2,
+                                  &work[(size_t)2 * r * pulses],
+                                  &work[(size_t)2 * (r + 1) * pulses]);
 
-    /* DCE results, real word first, little-endian 64-bit */
-    for (k = 0; k < 2 * blocks; k++) {
-        uint64_t value = (uint64_t)model->dce[k];
-
-        lip_memory_write_word(model->memory, job->dce_base + 8 * k,
-                              (uint32_t)value);
-        lip_memory_write_word(model->memory, job->dce_base + 8 * k + 4,
-                              (uint32_t)(value >> 32));
-    }
+    lip_model_write_dce(model);
 
     free(raw);
     free(previous);
@@ -679,7 +696,7 @@ static int pass_azimuth_fft(struct lip_model *model)
 
     for (pair = 0; pair < pairs; pair++) {
         azimuth_transform(model, 0, even, odd, pair);
-        write_cell_pair(model, pair, even, odd);
+        lip_model_write_cell_pair(model, pair, even, odd);
     }
     free(even);
     free(odd);
@@ -801,8 +818,9 @@ static int pass_filter(struct lip_model *model)
 
     if (result == 0)
         for (pair = 0; pair < cells / 2; pair++)
-            write_cell_pair(model, pair, &work[(size_t)4 * pair * pulses],
-                            &work[(size_t)2 * (2 * pair + 1) * pulses]);
+            lip_model_write_cell_pair(
+                model, pair, &work[(size_t)4 * pair * pulses],
+                &work[(size_t)2 * (2 * pair + 1) * pulses]);
     free(work);
     free(column);
     free(shifted);

@@ -211,6 +211,22 @@ void lip_model_update(struct lip_model *model, const struct lip_job *staging);
 /* Lag-one correlation of the raw pass summed over every range block */
 void lip_model_dce_total(const struct lip_model *model, int64_t total[2]);
 
+/*
+ * Steps of the raw passes (A and S1). check_slot returns the ring slot of a
+ * segment pulse and counts its status word if it does not hold exactly that
+ * pulse. correlate adds one pulse pair, previous and current raw lines of
+ * every range cell, into the DCE sums, and write_dce stores the sums at
+ * DCE_BASE.
+ */
+uint32_t lip_model_check_slot(struct lip_model *model, unsigned pulse);
+void lip_model_correlate(struct lip_model *model, const uint32_t *previous,
+                         const uint32_t *current);
+void lip_model_write_dce(const struct lip_model *model);
+
+/* Pair of valid cells into the work buffer in the corner-turn layout */
+void lip_model_write_cell_pair(const struct lip_model *model, unsigned pair,
+                               const uint32_t *even, const uint32_t *odd);
+
 /* Run one pass or the whole program, 0 on success */
 int lip_model_run_pass(struct lip_model *model, enum lip_pass pass);
 int lip_model_run(struct lip_model *model);
