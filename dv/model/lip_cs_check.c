@@ -302,22 +302,6 @@ static const struct cs_scene scenes[] = {
     {"ambiguous", 0.031, 100e3, 1.45, 100e6, 9, 8, 96, 3},
 };
 
-static int write_file(const char *directory, const char *name,
-                      const void *data, size_t bytes)
-{
-    char path[1024];
-    FILE *file;
-    size_t written;
-
-    snprintf(path, sizeof path, "%s/%s", directory, name);
-    file = fopen(path, "wb");
-    if (!file)
-        return -1;
-    written = fwrite(data, 1, bytes, file);
-    fclose(file);
-    return written == bytes ? 0 : -1;
-}
-
 static int run_scene(const struct cs_scene *scene, const char *root)
 {
     struct lip_geometry geometry;
@@ -339,17 +323,8 @@ static int run_scene(const struct cs_scene *scene, const char *root)
 
     snprintf(directory, sizeof directory, "%s/cs-%s", root, scene->name);
 
-    memset(&geometry, 0, sizeof geometry);
-    geometry.wavelength = scene->wavelength;
-    geometry.velocity = 7500.0;
-    geometry.prf = 2000.0;
-    geometry.sample_rate = scene->sample_rate;
-    geometry.chirp_rate = 1.25e14;
-    geometry.pulse_length = 0.64e-6;
-    geometry.range_first = scene->range_first;
-    geometry.doppler_centroid = scene->centroid_ratio * geometry.prf;
-    geometry.beamwidth = 0.8 * geometry.prf * geometry.wavelength /
-                         (2.0 * geometry.velocity);
+    lip_geometry_strip(&geometry, scene->wavelength, scene->range_first,
+                       scene->centroid_ratio, scene->sample_rate);
     spacing = lip_geometry_cell_spacing(&geometry);
 
     memset(&job, 0, sizeof job);
@@ -480,21 +455,24 @@ static int run_scene(const struct cs_scene *scene, const char *root)
            measure_f64.range.islr_db, measure_f64.azimuth.islr_db);
 
     /* Files for the NumPy check */
-    result |= write_file(directory, "raw.bin", raw,
-                         (size_t)cells * pulses * sizeof *raw);
-    result |= write_file(directory, "rtable.bin", range_table,
-                         cells * sizeof *range_table);
-    result |= write_file(directory, "atable.bin", azimuth_table,
-                         pulses * sizeof *azimuth_table);
-    result |= write_file(directory, "aux_f64.bin", model.aux_f64,
-                         (size_t)2 * cells * pulses * sizeof(double));
-    result |= write_file(directory, "image_f64.bin",
-                         lip_model_image_f64(&model),
-                         (size_t)2 * valid * samples * sizeof(double));
-    result |= write_file(directory, "dce.bin", model.dce,
-                         (size_t)2 * (cells / LIP_DCE_BLOCK) * sizeof(int64_t));
-    result |= write_file(directory, "image_bt.bin", image,
-                         (size_t)2 * valid * samples * sizeof(double));
+    result |= lip_scene_write_file(directory, "raw.bin", raw,
+                                   (size_t)cells * pulses * sizeof *raw);
+    result |= lip_scene_write_file(directory, "rtable.bin", range_table,
+                                   cells * sizeof *range_table);
+    result |= lip_scene_write_file(directory, "atable.bin", azimuth_table,
+                                   pulses * sizeof *azimuth_table);
+    result |= lip_scene_write_file(
+        directory, "aux_f64.bin", model.aux_f64,
+        (size_t)2 * cells * pulses * sizeof(double));
+    result |= lip_scene_write_file(
+        directory, "image_f64.bin", lip_model_image_f64(&model),
+        (size_t)2 * valid * samples * sizeof(double));
+    result |= lip_scene_write_file(
+        directory, "dce.bin", model.dce,
+        (size_t)2 * (cells / LIP_DCE_BLOCK) * sizeof(int64_t));
+    result |= lip_scene_write_file(
+        directory, "image_bt.bin", image,
+        (size_t)2 * valid * samples * sizeof(double));
     seeds = malloc((size_t)14 * pulses * sizeof *seeds);
     for (bin = 0; bin < pulses; bin++) {
         struct lip_cs_bin values;
@@ -516,8 +494,8 @@ static int run_scene(const struct cs_scene *scene, const char *root)
         row[12] = values.phi3.step;
         row[13] = values.phi3.accel;
     }
-    result |= write_file(directory, "seeds.bin", seeds,
-                         (size_t)14 * pulses * sizeof *seeds);
+    result |= lip_scene_write_file(directory, "seeds.bin", seeds,
+                                   (size_t)14 * pulses * sizeof *seeds);
 
     snprintf(path, sizeof path, "%s/scene.txt", directory);
     info = fopen(path, "w");

@@ -6,22 +6,6 @@
 #include "lip_cs.h"
 #include "lip_geometry.h"
 
-static void put_pair(struct lip_job *job, int word, uint64_t value)
-{
-    job->geo[word] = (uint32_t)value;
-    job->geo[word + 1] = (uint32_t)(value >> 32);
-}
-
-static uint64_t fixed_unsigned(long double value, int bits)
-{
-    return (uint64_t)floorl(ldexpl(value, bits) + 0.5L);
-}
-
-static int64_t fixed_signed(long double value, int bits)
-{
-    return (int64_t)floorl(ldexpl(value, bits) + 0.5L);
-}
-
 /* x at the centroid, the reference Doppler frequency of the scaling */
 static long double reference_x(const struct lip_geometry *geometry)
 {
@@ -47,16 +31,15 @@ void lip_cs_geometry_words(const struct lip_geometry *geometry,
     long double d = sqrtl(1.0L - x);
     long double e = x / (1.0L + d);
     long double cells = reference_range / spacing;
+    long double g = chirp * cells * geometry->wavelength / spacing;
 
     lip_geometry_words(geometry, job);
-    put_pair(job, LIP_GEO_CS_EREF, fixed_unsigned(e, 64));
-    put_pair(job, LIP_GEO_CS_SREF, fixed_unsigned(e / d, 64));
-    put_pair(job, LIP_GEO_CS_CELLREF, fixed_unsigned(cells, 32));
-    put_pair(job, LIP_GEO_CS_G,
-             (uint64_t)fixed_signed(chirp * cells * geometry->wavelength /
-                                        spacing,
-                                    48));
-    put_pair(job, LIP_GEO_CS_W, (uint64_t)fixed_signed(0.25L / chirp, 48));
+    lip_geometry_pair(job, LIP_GEO_CS_EREF, lip_fixed_unsigned(e, 64));
+    lip_geometry_pair(job, LIP_GEO_CS_SREF, lip_fixed_unsigned(e / d, 64));
+    lip_geometry_pair(job, LIP_GEO_CS_CELLREF, lip_fixed_unsigned(cells, 32));
+    lip_geometry_pair(job, LIP_GEO_CS_G, (uint64_t)lip_fixed_signed(g, 48));
+    lip_geometry_pair(job, LIP_GEO_CS_W,
+                      (uint64_t)lip_fixed_signed(0.25L / chirp, 48));
 }
 
 void lip_cs_band_window(unsigned length, unsigned used, double sidelobe_db,

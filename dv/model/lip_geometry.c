@@ -3,19 +3,18 @@
 
 #include <math.h>
 
-static void put_pair(struct lip_job *job, int word, uint64_t value)
+void lip_geometry_pair(struct lip_job *job, int word, uint64_t value)
 {
     job->geo[word] = (uint32_t)value;
     job->geo[word + 1] = (uint32_t)(value >> 32);
 }
 
-/* Nearest integer of value * 2^bits, for non-negative values */
-static uint64_t fixed_unsigned(long double value, int bits)
+uint64_t lip_fixed_unsigned(long double value, int bits)
 {
     return (uint64_t)floorl(ldexpl(value, bits) + 0.5L);
 }
 
-static int64_t fixed_signed(long double value, int bits)
+int64_t lip_fixed_signed(long double value, int bits)
 {
     return (int64_t)floorl(ldexpl(value, bits) + 0.5L);
 }
@@ -24,13 +23,14 @@ void lip_geometry_words(const struct lip_geometry *geometry,
                         struct lip_job *job)
 {
     long double wavelength = geometry->wavelength;
+    long double range_first = geometry->range_first;
     long double spacing = lip_geometry_cell_spacing(geometry);
     long double sample_rate = geometry->sample_rate;
     long double chirp = geometry->chirp_rate / (2.0L * sample_rate *
                                                 sample_rate);
     long double ratio = geometry->doppler_centroid / (long double)geometry->prf;
     long double ambiguity = floorl(ratio + 0.5L);
-    int64_t centroid = fixed_signed(ratio - ambiguity, 32);
+    int64_t centroid = lip_fixed_signed(ratio - ambiguity, 32);
     int word;
 
     for (word = 0; word < LIP_GEO_WORDS; word++)
@@ -42,15 +42,16 @@ void lip_geometry_words(const struct lip_geometry *geometry,
         ambiguity += 1.0L;
     }
 
-    put_pair(job, 0, (uint64_t)fixed_signed(chirp, 64));
-    job->geo[2] = (uint32_t)fixed_unsigned(
+    lip_geometry_pair(job, 0, (uint64_t)lip_fixed_signed(chirp, 64));
+    job->geo[2] = (uint32_t)lip_fixed_unsigned(
         wavelength * geometry->prf / (2.0L * geometry->velocity), 32);
     job->geo[3] = (uint32_t)centroid;
     job->geo[4] = (uint32_t)((int32_t)ambiguity & 0xFF);
-    put_pair(job, 5, fixed_unsigned(2.0L * geometry->range_first / wavelength,
-                                    32));
-    put_pair(job, 7, fixed_unsigned(2.0L * spacing / wavelength, 32));
-    put_pair(job, 9, fixed_unsigned(geometry->range_first / spacing, 32));
+    lip_geometry_pair(job, 5,
+                      lip_fixed_unsigned(2.0L * range_first / wavelength, 32));
+    lip_geometry_pair(job, 7,
+                      lip_fixed_unsigned(2.0L * spacing / wavelength, 32));
+    lip_geometry_pair(job, 9, lip_fixed_unsigned(range_first / spacing, 32));
 }
 
 uint32_t lip_geometry_azimuth_start(const struct lip_geometry *geometry,

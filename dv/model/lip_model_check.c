@@ -35,22 +35,6 @@ static const struct check_scene scenes[] = {
     {"migration", 0, 1, 0.24, 70e3, 0.0, 200e6, 10, 496, 2},
 };
 
-static int write_file(const char *directory, const char *name,
-                      const void *data, size_t bytes)
-{
-    char path[1024];
-    FILE *file;
-    size_t written;
-
-    snprintf(path, sizeof path, "%s/%s", directory, name);
-    file = fopen(path, "wb");
-    if (!file)
-        return -1;
-    written = fwrite(data, 1, bytes, file);
-    fclose(file);
-    return written == bytes ? 0 : -1;
-}
-
 /* Taylor weights over the used middle entries of a table, zero outside */
 static void band_window(unsigned length, unsigned used, int taylor,
                         uint32_t *words)
@@ -90,18 +74,8 @@ static int run_scene(const struct check_scene *scene, const char *root)
 
     snprintf(directory, sizeof directory, "%s/check-%s", root, scene->name);
 
-    /* Geometry, with a Doppler bandwidth of 80 percent of the PRF */
-    memset(&geometry, 0, sizeof geometry);
-    geometry.wavelength = scene->wavelength;
-    geometry.velocity = 7500.0;
-    geometry.prf = 2000.0;
-    geometry.sample_rate = scene->sample_rate;
-    geometry.chirp_rate = 1.25e14;
-    geometry.pulse_length = 0.64e-6;
-    geometry.range_first = scene->range_first;
-    geometry.doppler_centroid = scene->centroid_ratio * geometry.prf;
-    geometry.beamwidth = 0.8 * geometry.prf * geometry.wavelength /
-                         (2.0 * geometry.velocity);
+    lip_geometry_strip(&geometry, scene->wavelength, scene->range_first,
+                       scene->centroid_ratio, scene->sample_rate);
 
     /* Job */
     memset(&job, 0, sizeof job);
@@ -192,39 +166,43 @@ static int run_scene(const struct check_scene *scene, const char *root)
         return 1;
     result |= lip_model_run_pass(&model, LIP_PASS_R);
     result |= lip_model_run_pass(&model, LIP_PASS_A);
-    result |= write_file(directory, "range_f64.bin", lip_model_work_f64(&model),
-                         work_bytes);
+    result |= lip_scene_write_file(directory, "range_f64.bin",
+                                   lip_model_work_f64(&model), work_bytes);
     lip_model_read_work(&model, &memory, work);
-    result |= write_file(directory, "range_bt.bin", work, work_bytes);
+    result |= lip_scene_write_file(directory, "range_bt.bin", work, work_bytes);
     result |= lip_model_run_pass(&model, LIP_PASS_W);
     result |= lip_model_run_pass(&model, LIP_PASS_B);
-    result |= write_file(directory, "azimuth_f64.bin",
-                         lip_model_work_f64(&model), work_bytes);
+    result |= lip_scene_write_file(directory, "azimuth_f64.bin",
+                                   lip_model_work_f64(&model), work_bytes);
     lip_model_read_work(&model, &memory, work);
-    result |= write_file(directory, "azimuth_bt.bin", work, work_bytes);
+    result |= lip_scene_write_file(directory, "azimuth_bt.bin", work,
+                                   work_bytes);
     result |= lip_model_run_pass(&model, LIP_PASS_C);
-    result |= write_file(directory, "filter_f64.bin",
-                         lip_model_work_f64(&model), work_bytes);
+    result |= lip_scene_write_file(directory, "filter_f64.bin",
+                                   lip_model_work_f64(&model), work_bytes);
     lip_model_read_work(&model, &memory, work);
-    result |= write_file(directory, "filter_bt.bin", work, work_bytes);
+    result |= lip_scene_write_file(directory, "filter_bt.bin", work,
+                                   work_bytes);
     result |= lip_model_run_pass(&model, LIP_PASS_D);
-    result |= write_file(directory, "image_f64.bin", lip_model_image_f64(&model),
-                         image_bytes);
+    result |= lip_scene_write_file(directory, "image_f64.bin",
+                                   lip_model_image_f64(&model), image_bytes);
     lip_model_read_image(&model, &memory, image);
-    result |= write_file(directory, "image_bt.bin", image, image_bytes);
+    result |= lip_scene_write_file(directory, "image_bt.bin", image,
+                                   image_bytes);
 
     /* Inputs and phase path values */
-    result |= write_file(directory, "raw.bin", raw,
-                         (size_t)cells * pulses * sizeof *raw);
-    result |= write_file(directory, "rtable.bin", table,
-                         (scene->replica ? 2 : 1) * chirp * sizeof *table);
-    result |= write_file(directory, "atable.bin", azimuth_table,
-                         pulses * sizeof *azimuth_table);
+    result |= lip_scene_write_file(directory, "raw.bin", raw,
+                                   (size_t)cells * pulses * sizeof *raw);
+    result |= lip_scene_write_file(
+        directory, "rtable.bin", table,
+        (scene->replica ? 2 : 1) * chirp * sizeof *table);
+    result |= lip_scene_write_file(directory, "atable.bin", azimuth_table,
+                                   pulses * sizeof *azimuth_table);
     phasors = malloc(2 * chirp * sizeof *phasors);
     phasors_f64 = malloc(2 * chirp * sizeof *phasors_f64);
     lip_phase_chirp_line(&job, phasors, phasors_f64);
-    result |= write_file(directory, "chirp.bin", phasors,
-                         2 * chirp * sizeof *phasors);
+    result |= lip_scene_write_file(directory, "chirp.bin", phasors,
+                                   2 * chirp * sizeof *phasors);
     bins = malloc((size_t)12 * pulses * sizeof *bins);
     for (bin = 0; bin < pulses; bin++) {
         struct lip_bin_geometry values;
@@ -244,8 +222,8 @@ static int run_scene(const struct check_scene *scene, const char *root)
         row[10] = values.h0_high;
         row[11] = values.h1;
     }
-    result |= write_file(directory, "bins.bin", bins,
-                         (size_t)12 * pulses * sizeof *bins);
+    result |= lip_scene_write_file(directory, "bins.bin", bins,
+                                   (size_t)12 * pulses * sizeof *bins);
 
     /* Point measures of both paths */
     result |= lip_measure_point(lip_model_image_f64(&model), valid, samples,

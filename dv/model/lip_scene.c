@@ -2,7 +2,9 @@
 #include "lip_scene.h"
 
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "lip_fp.h"
 
@@ -17,6 +19,23 @@ unsigned lip_geometry_chirp_samples(const struct lip_geometry *geometry)
 {
     return (unsigned)floor(geometry->pulse_length * geometry->sample_rate +
                            0.5);
+}
+
+void lip_geometry_strip(struct lip_geometry *geometry, double wavelength,
+                        double range_first, double centroid_ratio,
+                        double sample_rate)
+{
+    memset(geometry, 0, sizeof *geometry);
+    geometry->wavelength = wavelength;
+    geometry->velocity = 7500.0;
+    geometry->prf = 2000.0;
+    geometry->sample_rate = sample_rate;
+    geometry->chirp_rate = 1.25e14;
+    geometry->pulse_length = 0.64e-6;
+    geometry->range_first = range_first;
+    geometry->doppler_centroid = centroid_ratio * geometry->prf;
+    geometry->beamwidth = 0.8 * geometry->prf * geometry->wavelength /
+                          (2.0 * geometry->velocity);
 }
 
 static double chirp_phase(const struct lip_geometry *geometry, double time)
@@ -235,4 +254,20 @@ void lip_scene_replica(const struct lip_geometry *geometry, unsigned length,
         words[2 * i] = lip_fp_from_double(weight * cos(phase));
         words[2 * i + 1] = lip_fp_from_double(weight * sin(phase));
     }
+}
+
+int lip_scene_write_file(const char *directory, const char *name,
+                         const void *data, size_t bytes)
+{
+    char path[1024];
+    FILE *file;
+    size_t written;
+
+    snprintf(path, sizeof path, "%s/%s", directory, name);
+    file = fopen(path, "wb");
+    if (!file)
+        return -1;
+    written = fwrite(data, 1, bytes, file);
+    fclose(file);
+    return written == bytes ? 0 : -1;
 }

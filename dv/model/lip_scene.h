@@ -32,6 +32,14 @@ double lip_geometry_cell_spacing(const struct lip_geometry *geometry);
 unsigned lip_geometry_chirp_samples(const struct lip_geometry *geometry);
 
 /*
+ * Strip geometry of the model checks: 7.5 km/s at a PRF of 2 kHz, the 0.64 us
+ * chirp of 1.25e14 Hz/s, and a Doppler bandwidth of 80 percent of the PRF
+ */
+void lip_geometry_strip(struct lip_geometry *geometry, double wavelength,
+                        double range_first, double centroid_ratio,
+                        double sample_rate);
+
+/*
  * Echo of the targets as complex doubles, pulses by cells, pulse-major. The
  * chirp phase is pi*K*(t - T/2)^2 over its T seconds.
  */
@@ -60,5 +68,9 @@ void lip_window_rectangular(unsigned length, uint32_t *words);
 /* Chirp replica of the scene's pulse, windowed, interleaved binary32 */
 void lip_scene_replica(const struct lip_geometry *geometry, unsigned length,
                        const uint32_t *window, uint32_t *words);
+
+/* Bytes into directory/name for the NumPy checks, 0 on success */
+int lip_scene_write_file(const char *directory, const char *name,
+                         const void *data, size_t bytes);
 
 #endif

@@ -221,21 +221,10 @@ void tb_cs_variant(int variant)
  */
 void tb_cs_geometry(struct lip_geometry *geometry)
 {
-    memset(geometry, 0, sizeof *geometry);
-    geometry->wavelength = 0.24;
-    geometry->velocity = 7500.0;
-    geometry->prf = 2000.0;
-    geometry->sample_rate = 100e6;
-    geometry->chirp_rate = 1.25e14;
-    geometry->pulse_length = 0.64e-6;
-    geometry->range_first = 70e3;
-    geometry->doppler_centroid = 0.3 * geometry->prf;
-    if (geometry_variant == 1) {
-        geometry->wavelength = 0.031;
-        geometry->doppler_centroid = 1.45 * geometry->prf;
-    }
-    geometry->beamwidth = 0.8 * geometry->prf * geometry->wavelength /
-                          (2.0 * geometry->velocity);
+    if (geometry_variant == 1)
+        lip_geometry_strip(geometry, 0.031, 70e3, 1.45, 100e6);
+    else
+        lip_geometry_strip(geometry, 0.24, 70e3, 0.3, 100e6);
 }
 
 /* Aperture of the far edge in pulses, rounded up to 8 */
