@@ -10,35 +10,14 @@ import sys
 import mpmath
 import numpy as np
 
+from check_common import MASK64, Results, load_complex, signed, sqnr_db
+
 ROOT = pathlib.Path(__file__).resolve().parent
 TOLERANCE = 1e-9
-MASK64 = (1 << 64) - 1
-
-
-class Results:
-    def __init__(self):
-        self.passed = 0
-        self.failed = 0
-
-    def check(self, name, condition, detail):
-        if condition:
-            self.passed += 1
-        else:
-            self.failed += 1
-            print(f"FAIL {name}: {detail}")
 
 
 def relative_error(model, reference):
     return np.linalg.norm(model - reference) / np.linalg.norm(reference)
-
-
-def sqnr_db(image, reference):
-    return 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(image - reference) ** 2))
-
-
-def load_complex(path, lines, length):
-    data = np.fromfile(path, dtype="<f8")
-    return (data[0::2] + 1j * data[1::2]).reshape(lines, length)
 
 
 def words_to_float(words):
@@ -168,10 +147,6 @@ def interpolation_table_checks(words, results):
 
 
 # Geometry engine, in Python integers
-
-
-def signed(value, bits):
-    return value - (1 << bits) if value >> (bits - 1) else value
 
 
 def geometry_engine(geo, log2_np, bin_index):
@@ -411,8 +386,8 @@ def chain_checks(program, build, name, results):
         ("pass D", "image", image, samples),
     ]
     for label, stem, expected, length in stages:
-        model = load_complex(directory / f"{stem}_f64.bin", valid, length)
-        bit_true = load_complex(directory / f"{stem}_bt.bin", valid, length)
+        model = load_complex(directory / f"{stem}_f64.bin", (valid, length))
+        bit_true = load_complex(directory / f"{stem}_bt.bin", (valid, length))
         error = relative_error(model, expected)
         results.check(f"{name} {label} float64 against numpy", error < TOLERANCE, error)
         sqnr = sqnr_db(bit_true, model)
