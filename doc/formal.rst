@@ -462,8 +462,12 @@ records, ``load_after_submit_copy``, ``load_after_update_copy``,
 ``no_copy_during_load``, ``copy_rows_in_order``, ``copy_length``,
 ``bank_rows_in_order`` and ``start_after_load`` for the interlock, and
 ``next_pass_within_bound`` and ``load_wait_bounded`` for the pass start.
-Beyond the proofs, it keeps its own copy of every row written to the slot
-RAM and compares the active bank with the slot's rows at every pass start
+The pass gap of the proof and of ``next_pass_within_bound`` comes from one
+counter, ``lip_seq_gap_chk``, which both instantiate. Only the oldest job is
+found differently. The proof takes it from the queue order in ``lip_seq``,
+and the checker from its own job model. Beyond the proofs, ``lip_seq_chk``
+keeps its own copy of every row written to the slot RAM and compares the
+active bank with the slot's rows at every pass start
 (``bank_holds_one_set``), and compares the record shown to firmware with its
 own copy of the record store (``record_shown_oldest``). The APB hold is
 checked in simulation only, on the ``lip_seq`` side by ``copy_busy_while_owed``

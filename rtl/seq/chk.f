@@ -1,1 +1,2 @@
+rtl/seq/lip_seq_gap_chk.sv
 rtl/seq/lip_seq_chk.sv

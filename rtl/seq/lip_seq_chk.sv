@@ -617,20 +617,9 @@ module lip_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) copy_busy |-> request_age <= COPY_BUSY_MAX)
   else $error("%m: access held %0d cycles after its request", request_age);
 
-  // Pass progress. The gap counts cycles in which a job waits, every unit is
-  // idle, no load is asked for or runs, and nothing holds the sequencer or
-  // removes jobs. The oldest job also waits for its SUBMIT copy.
+  // Pass progress, with the oldest job found in the checker's own model
   logic [3:0] gap;
-  logic raw_wait;
-  logic raw_wait_q;
-  logic step_q;
-  logic [1:0] abort_q;
-  logic [31:0] seg_last;
   logic head_owed;
-
-  assign seg_last = prm.p0 + (32'd1 << prm.log2_np) - 32'd1;
-  assign raw_wait = ctl_pass == FIRST_PASS && !(done_valid[prm.channel] &&
-      (done_count[prm.channel] - seg_last < 32'h8000_0000));
 
   always_comb begin
     logic found;
@@ -646,22 +635,29 @@ module lip_seq_chk
     head_owed = !active && found && submit_owed[oldest_slot];
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gap <= '0;
-      raw_wait_q <= 1'b0;
-      step_q <= 1'b0;
-      abort_q <= '0;
-    end else begin
-      raw_wait_q <= raw_wait;
-      step_q <= step;
-      abort_q <= abort;
-      if (start || stop || load_req || load_live || raw_wait || raw_wait_q || step || step_q ||
-          held || abort != '0 || abort_q != '0 || queue_count == 4'd0 || busy != '0 || head_owed)
-        gap <= '0;
-      else if (gap != 4'hf) gap <= gap + 4'd1;
-    end
-  end
+  lip_seq_gap_chk #(
+      .BUILD(BUILD)
+  ) u_gap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .stop(stop),
+      .load_req(load_req),
+      .load_live(load_live),
+      .ctl_pass(ctl_pass),
+      .prm_p0(prm.p0),
+      .prm_log2_np(prm.log2_np),
+      .prm_channel(prm.channel),
+      .done_valid(done_valid),
+      .done_count(done_count),
+      .step(step),
+      .held(held),
+      .abort(abort),
+      .queue_empty(queue_count == 4'd0),
+      .busy(busy),
+      .head_owed(head_owed),
+      .gap(gap)
+  );
 
   next_pass_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n) gap <= 4'(GAP_BOUND))

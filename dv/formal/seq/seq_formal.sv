@@ -476,7 +476,6 @@ module seq_watch
     input logic [1:0][31:0] done_count
 );
 
-  localparam pass_t FIRST_PASS = (BUILD == BUILD_CS) ? PASS_T : PASS_R;
   localparam int SUBMIT_COPY_LAST = SUBMIT_ROWS + 1;
   localparam int UPDATE_COPY_LAST = UPDATE_ROWS + 1;
   localparam int LOAD_TO_START = LOAD_ROWS + 3;
@@ -549,22 +548,9 @@ module seq_watch
     end
   end
 
-  // Pass progress. The gap counts cycles in which a job waits, every unit is
-  // idle, no load is asked for or runs, and nothing holds the sequencer: no
-  // step request, no hold, no ABORT, no raw pass whose segment ingest has
-  // not finished, and no SUBMIT copy still owed to the oldest job.
+  // Pass progress, with the oldest job found from the queue's own order
   logic [3:0] gap;
-  logic [31:0] seg_last;
-  logic raw_wait;
-  logic raw_wait_q;
-  logic step_q;
-  logic [1:0] abort_q;
   logic head_owed;
-  logic blocked;
-
-  assign seg_last = prm_p0 + (32'd1 << prm_log2_np) - 32'd1;
-  assign raw_wait = ctl_pass == FIRST_PASS &&
-      !(done_valid[prm_channel] && (done_count[prm_channel] - seg_last < 32'h8000_0000));
 
   always_comb begin
     head_owed = 1'b0;
@@ -576,23 +562,29 @@ module seq_watch
     end
   end
 
-  assign blocked = raw_wait || raw_wait_q || step || step_q || held || abort != '0 ||
-      abort_q != '0 || slot_valid == '0 || busy != '0 || head_owed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gap <= '0;
-      raw_wait_q <= 1'b0;
-      step_q <= 1'b0;
-      abort_q <= '0;
-    end else begin
-      raw_wait_q <= raw_wait;
-      step_q <= step;
-      abort_q <= abort;
-      if (start || stop || load_req || load_live || blocked) gap <= '0;
-      else if (gap != 4'hf) gap <= gap + 4'd1;
-    end
-  end
+  lip_seq_gap_chk #(
+      .BUILD(BUILD)
+  ) u_gap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .stop(stop),
+      .load_req(load_req),
+      .load_live(load_live),
+      .ctl_pass(ctl_pass),
+      .prm_p0(prm_p0),
+      .prm_log2_np(prm_log2_np),
+      .prm_channel(prm_channel),
+      .done_valid(done_valid),
+      .done_count(done_count),
+      .step(step),
+      .held(held),
+      .abort(abort),
+      .queue_empty(slot_valid == '0),
+      .busy(busy),
+      .head_owed(head_owed),
+      .gap(gap)
+  );
 
   always_comb begin
     if (rst_n) begin
