@@ -42,8 +42,8 @@ foreach {name pin} [list earliest $earliest latest $latest first $first] {
 proc report_mode {unit mode} {
   foreach corner {WC BC} {
     foreach {check flag delay} {setup -max max hold -min min} {
-      set ws [ps [sta::worst_slack -corner $corner $flag]]
-      set tns [ps [sta::total_negative_slack -corner $corner $flag]]
+      set ws [sta::worst_slack -corner $corner $flag]
+      set tns [sta::total_negative_slack -corner $corner $flag]
       set failing {}
       foreach end [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
                      -group_path_count 1000000 -endpoint_path_count 1] {
