@@ -625,7 +625,8 @@ The harness ``dv/formal/out/power_formal.sv`` drives ``lip_out_power`` at
 ``LOG2_N`` = 4 (16 accumulator words) from free inputs in every cycle, flush
 included, with sample data held at zero. It assumes the spacing rule above
 with a window of 10 cycles that starts again after a flush, since a flush
-drops every launch in the path. A watch bound into the unit keeps the
+drops every launch in the path. A watch bound into ``lip_out_power_range``,
+which holds the control and the accumulator of the path, keeps the
 launches that will write in a line of 10 stages and asserts the following:
 
 - every accumulator write lands exactly 10 cycles after its launch, at the
@@ -662,7 +663,7 @@ changes only a harness parameter and was run by hand.
 
    * - Change
      - Result
-   * - ``u_sum_valid`` of ``lip_out_power`` one stage longer
+   * - ``u_sum_valid`` of ``lip_out_power_range`` one stage longer
        (``.LENGTH(2 * FP_ADD_LAT)`` to ``.LENGTH(2 * FP_ADD_LAT + 1)``), so the
        write lands 11 cycles after its read, where the next launch of the
        group may already read

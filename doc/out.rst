@@ -59,6 +59,19 @@ Adding +0 instead of bypassing an adder keeps the latency the same for every
 look count. It is exact here because a power is never -0 and a NaN is already
 the quiet NaN.
 
+The path is split into three modules so that each part can be laid out on
+its own. Two ``lip_out_power_lane`` instances, one per lane, hold the power,
+collect and azimuth chain steps (the squares and their sum, the collection
+banks and the seven adders). A lane has no control of its own. It takes the
+valid bit, position, hold and launch of each sample at the power stage from
+``lip_out_power_range``, together with two masks that mark the positions
+past L_a and the held positions. ``lip_out_power_range`` holds the rest of
+the path. The valid and group fields of every sample run through its delay
+lines to meet the lane sums, and it contains the range-look accumulator, the
+range adders, the scale multiplies, the uint16 conversion and ``busy``.
+``lip_out_power_chk`` is bound to this module, because every signal that the
+checker reads is there.
+
 The range looks span lines, so the partial sum of a range group that goes on
 into the next line waits in the range-look accumulator, a ``lip_ram_1r1w`` of
 2^LOG2_N words of 32 bits (16,384 at full size, a macro in synthesis)

@@ -1,5 +1,7 @@
 rtl/out/lip_out_valid_delay.sv
 rtl/out/lip_out_u16.sv
+rtl/out/lip_out_power_lane.sv
+rtl/out/lip_out_power_range.sv
 rtl/out/lip_out_power.sv
 rtl/out/lip_out_pack.sv
 rtl/out/lip_out_wr.sv

@@ -107,7 +107,7 @@ module lip_out_power_chk
 
 endmodule
 
-bind lip_out_power lip_out_power_chk #(
+bind lip_out_power_range lip_out_power_chk #(
     .LOG2_N(LOG2_N)
 ) u_power_chk (
     .clk(clk),

@@ -158,7 +158,7 @@ module out_power_watch
 
 endmodule
 
-bind lip_out_power out_power_watch #(
+bind lip_out_power_range out_power_watch #(
     .LOG2_N(LOG2_N)
 ) u_power_watch (
     .clk(clk),
