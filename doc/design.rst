@@ -241,6 +241,13 @@ stream: Doppler bins 0 to N_p - 1 of cell 2cp on lane 0 and cell 2cp+1 on
 lane 1. ``tag`` is the low bits of the cell pair in passes B, D, S1 and S3,
 of the pulse in pass A and of the Doppler bin in pass S2.
 
+In the RD build ``lip_spmul`` runs each lane of a pass A or C beat through its
+own ``lip_spmul_rd_lane``, which holds the window multiply, the complex
+multiply and an output FIFO. The spectrum store, the pass control and the
+entry of a beat are shared, so both lanes take the same beats and their FIFOs
+fill and drain together. A pass A beat carries one sample, and the second lane
+then writes zeros.
+
 The CS build has three multiplier lanes in ``lip_spmul``, each with its own
 stream pair, because S2 multiplies one range line three times on its way
 through the two FFTs. ``spmul_in``/``spmul_out`` carry the Φ1 multiply,

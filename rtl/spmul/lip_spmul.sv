@@ -1,9 +1,10 @@
 // Spectrum store and the complex multiplies of passes R, A, W and C.
-// Passes R and W write the store as beats arrive. Passes A and C run one
-// free-running pipeline (store read, window scaling, complex multiply) into an
-// output FIFO, and a beat only enters when the FIFO is sure to have room for
-// it, so nothing in the pipeline ever waits on out.ready. The CS build has
-// none of this and runs passes T and S2 in lip_spmul_cs on the same ports.
+// Passes R and W write the store as beats arrive. In passes A and C each lane
+// of a beat runs through its own lip_spmul_rd_lane (window scaling, complex
+// multiply, output FIFO), and a beat only enters when the FIFOs are sure to
+// have room for it, so nothing in the pipeline ever waits on out.ready. The CS
+// build has none of this and runs passes T and S2 in lip_spmul_cs on the same
+// ports.
 module lip_spmul
   import lip_pkg::*;
 #(
@@ -28,32 +29,13 @@ module lip_spmul
 
   localparam int DEPTH = 1 << LOG2_N;
   localparam int LANES = 2;
-  localparam int SCALE_LAT = RAM_RD_LAT + FP_MUL_LAT;
-  localparam int PIPE_LAT = SCALE_LAT + CMUL_LAT;
-  localparam int FIFO_DEPTH = PIPE_LAT + 4;
-  localparam int OCC_W = $clog2(FIFO_DEPTH + 1);
-
-  typedef struct packed {
-    logic last;
-    logic eop;
-    tag_t tag;
-  } ctl_t;
-
-  typedef struct packed {
-    ctl_t ctl;
-    cplx_t [LANES-1:0] data;
-  } beat_t;
 
   // Seen by the bound checker in both builds
   pass_t pass_type;
-  logic mult_pass;
-  logic fire;
-  logic [OCC_W-1:0] occupancy;
-  logic [PIPE_LAT-1:0] valid_pipe;
-  logic fifo_in_ready;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  logic rd_busy;
-  logic cs_busy;
+  logic  mult_pass;
+  logic  fire;
+  logic  rd_busy;
+  logic  cs_busy;
 
   // Passes R, A, W and C in the RD build, T and S2 of lip_spmul_cs in the CS build
   if (BUILD == BUILD_RD) begin : g_rd
@@ -67,28 +49,27 @@ module lip_spmul
     // Entry
     logic rd_in_ready;
     logic can_enter;
+    logic enter;
     logic pop;
 
-    // Pipeline
-    ctl_t ctl_pipe[PIPE_LAT];
-    cplx_t [LANES-1:0] data_pipe[SCALE_LAT];
-    cplx_t [LANES-1:0] phasor_pipe[RAM_RD_LAT];
-    logic [PIPE_LAT-1:0] is_c_pipe;
+    // Spectrum store
     cplx_t store_rdata;
-    cplx_t store_delay[FP_MUL_LAT];
-    cplx_t [LANES-1:0] scaled;
-    cplx_t [LANES-1:0] coeff;
-    cplx_t [LANES-1:0] product;
     logic ram_en;
     logic ram_we;
     logic [LOG2_N-1:0] ram_addr;
     cplx_t ram_wdata;
 
-    // Output FIFO
-    logic fifo_rst_n;
-    beat_t fifo_in;
-    beat_t fifo_out;
-    logic rd_out_valid;
+    // Lanes. Both take the same beats and the same out.ready, so their FIFOs
+    // fill and drain together, and the entry and output control of lane 0
+    // serve both.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LANES-1:0] room;
+    logic [LANES-1:0] lane_valid;
+    logic [LANES-1:0] lane_last;
+    logic [LANES-1:0] lane_eop;
+    tag_t [LANES-1:0] lane_tag;
+    /* verilator lint_on UNUSEDSIGNAL */
+    cplx_t [LANES-1:0] lane_data;
 
     // Pass control. Busy answers start and stop at once, as the sequencer
     // expects, and the rest of the unit runs from local copies of them so that
@@ -130,7 +111,7 @@ module lip_spmul
     assign mult_pass  = active && (pass_type inside {PASS_A, PASS_C});
 
     // Entry of one beat
-    assign can_enter  = occupancy < OCC_W'(FIFO_DEPTH);
+    assign can_enter  = room[0];
 
     always_comb begin
       rd_in_ready  = 1'b0;
@@ -145,22 +126,14 @@ module lip_spmul
       end
     end
 
-    assign fire = in.valid && rd_in_ready;
+    assign fire  = in.valid && rd_in_ready;
+    assign enter = fire && mult_pass;
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush || start_q) begin
         index <= '0;
       end else if (fire) begin
         index <= (pass_type == PASS_A && in.last) ? '0 : index + 1'b1;
-      end
-    end
-
-    // Beats in the pipeline or the FIFO
-    always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
-        occupancy <= '0;
-      end else if ((fire && mult_pass) != pop) begin
-        occupancy <= pop ? occupancy - 1'b1 : occupancy + 1'b1;
       end
     end
 
@@ -189,80 +162,40 @@ module lip_spmul
         .rdata(store_rdata)
     );
 
-    // Pipeline registers
-    always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
-        valid_pipe <= '0;
-      end else begin
-        valid_pipe <= {valid_pipe[PIPE_LAT-2:0], fire && mult_pass};
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      ctl_pipe[0] <= '{last: in.last, eop: in.eop, tag: in.tag};
-      data_pipe[0] <= in.data;
-      phasor_pipe[0] <= phasor.phasor;
-      is_c_pipe <= {is_c_pipe[PIPE_LAT-2:0], pass_type == PASS_C};
-      store_delay[0] <= store_rdata;
-      for (int stage = 1; stage < PIPE_LAT; stage++) ctl_pipe[stage] <= ctl_pipe[stage-1];
-      for (int stage = 1; stage < SCALE_LAT; stage++) data_pipe[stage] <= data_pipe[stage-1];
-      for (int stage = 1; stage < RAM_RD_LAT; stage++) phasor_pipe[stage] <= phasor_pipe[stage-1];
-      for (int stage = 1; stage < FP_MUL_LAT; stage++) store_delay[stage] <= store_delay[stage-1];
-    end
-
-    // Window times phasor, or the store word as it is
+    // Multiply lanes
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      lip_cmul_real u_scale (
-          .clk(clk),
-          .en (1'b1),
-          .x  (phasor_pipe[RAM_RD_LAT-1][lane]),
-          .w  (store_rdata.re),
-          .y  (scaled[lane])
-      );
-
-      assign coeff[lane] = is_c_pipe[SCALE_LAT-1] ? scaled[lane] : store_delay[FP_MUL_LAT-1];
-
-      lip_cmul u_mult (
-          .clk(clk),
-          .en (1'b1),
-          .x  (data_pipe[SCALE_LAT-1][lane]),
-          .w  (coeff[lane]),
-          .y  (product[lane])
+      lip_spmul_rd_lane #(
+          .PASS_C_ONLY(lane != 0)
+      ) u_lane (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (flush),
+          .pass_type (pass_type),
+          .room      (room[lane]),
+          .in_valid  (enter),
+          .in_data   (in.data[lane]),
+          .in_last   (in.last),
+          .in_eop    (in.eop),
+          .in_tag    (in.tag),
+          .phasor    (phasor.phasor[lane]),
+          .store_word(store_rdata),
+          .out_valid (lane_valid[lane]),
+          .out_ready (out.ready),
+          .out_data  (lane_data[lane]),
+          .out_last  (lane_last[lane]),
+          .out_eop   (lane_eop[lane]),
+          .out_tag   (lane_tag[lane])
       );
     end
 
-    // Output FIFO
-    always_comb begin
-      fifo_in.ctl  = ctl_pipe[PIPE_LAT-1];
-      fifo_in.data = product;
-      if (!is_c_pipe[PIPE_LAT-1]) fifo_in.data[1] = '0;
-    end
-
-    assign fifo_rst_n = rst_n && !flush;
-
-    lip_fifo #(
-        .WIDTH($bits(beat_t)),
-        .DEPTH(FIFO_DEPTH)
-    ) u_out_fifo (
-        .clk      (clk),
-        .rst_n    (fifo_rst_n),
-        .in_valid (valid_pipe[PIPE_LAT-1]),
-        .in_ready (fifo_in_ready),
-        .in_data  (fifo_in),
-        .out_valid(rd_out_valid),
-        .out_ready(out.ready),
-        .out_data (fifo_out),
-        .count    (fifo_count)
-    );
-
-    assign pop = rd_out_valid && out.ready;
+    assign pop = lane_valid[0] && out.ready;
 
     assign in.ready = rd_in_ready;
-    assign out.valid = rd_out_valid;
-    assign out.data = fifo_out.data;
-    assign out.last = fifo_out.ctl.last;
-    assign out.eop = fifo_out.ctl.eop;
-    assign out.tag = fifo_out.ctl.tag;
+    assign out.valid = lane_valid[0];
+    assign out.data = lane_data;
+    assign out.last = lane_last[0];
+    assign out.eop = lane_eop[0];
+    assign out.tag = lane_tag[0];
 
     assign cs_busy = 1'b0;
     assign in2.ready = 1'b0;
@@ -320,10 +253,6 @@ module lip_spmul
     assign pass_type = PASS_NONE;
     assign mult_pass = 1'b0;
     assign fire = 1'b0;
-    assign occupancy = '0;
-    assign valid_pipe = '0;
-    assign fifo_in_ready = 1'b1;
-    assign fifo_count = '0;
 
   end
 

@@ -13,10 +13,6 @@ module lip_spmul_chk
     input tag_t in_tag,
     input logic phasor_last,
     input tag_t phasor_tag,
-    input logic fifo_push,
-    input logic fifo_in_ready,
-    input logic [4:0] occupancy,
-    input logic [4:0] fifo_count,
     input logic out_valid,
     input logic out_ready,
     input cplx_t [1:0] out_data
@@ -46,14 +42,6 @@ module lip_spmul_chk
         phasor_last
     );
 
-  a_fifo_room :
-  assert property (@(posedge clk) disable iff (!checking) fifo_push |-> fifo_in_ready)
-  else $error("%m: pipeline beat found the output FIFO full");
-
-  a_fifo_within_occupancy :
-  assert property (@(posedge clk) disable iff (!checking) fifo_count <= occupancy)
-  else $error("%m: FIFO holds %0d beats but only %0d entered", fifo_count, occupancy);
-
   lip_handshake_chk #(
       .WIDTH(2 * CPLX_W)
   ) u_out_chk (
@@ -67,22 +55,18 @@ module lip_spmul_chk
 endmodule
 
 bind lip_spmul lip_spmul_chk u_spmul_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .stop         (pass.ctl.stop),
-    .pass_type    (pass_type),
-    .mult_pass    (mult_pass),
-    .fire         (fire),
-    .in_last      (in.last),
-    .in_tag       (in.tag),
-    .phasor_last  (phasor.last),
-    .phasor_tag   (phasor.tag),
-    .fifo_push    (valid_pipe[PIPE_LAT-1]),
-    .fifo_in_ready(fifo_in_ready),
-    .occupancy    (5'(occupancy)),
-    .fifo_count   (5'(fifo_count)),
-    .out_valid    (out.valid),
-    .out_ready    (out.ready),
-    .out_data     (out.data)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .stop       (pass.ctl.stop),
+    .pass_type  (pass_type),
+    .mult_pass  (mult_pass),
+    .fire       (fire),
+    .in_last    (in.last),
+    .in_tag     (in.tag),
+    .phasor_last(phasor.last),
+    .phasor_tag (phasor.tag),
+    .out_valid  (out.valid),
+    .out_ready  (out.ready),
+    .out_data   (out.data)
 );
 `endif
