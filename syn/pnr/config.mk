@@ -33,7 +33,7 @@ PNR_LOG2_N_route = 14
 PNR_LOG2_N ?= $(or $(PNR_LOG2_N_$(PNR_UNIT)),10)
 
 # Parts without a size parameter
-PNR_UNSIZED = axi route rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo spmul_lane
+PNR_UNSIZED = axi route rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo spmul_lane spmul_rd_lane
 
 # The FFT stage is the largest one with a twiddle multiply at that size
 PNR_PARAMS_fft_stage = M $(shell echo $$(($(PNR_LOG2_N) - 2)))

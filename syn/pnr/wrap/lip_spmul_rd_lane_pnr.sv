@@ -1,0 +1,54 @@
+// One multiply lane of the RD lip_spmul, the one that zeroes its pass A output
+module lip_spmul_rd_lane_pnr
+  import lip_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input pass_t pass_type,
+
+    // Samples
+    output logic room,
+    input logic in_valid,
+    input cplx_t in_data,
+    input logic in_last,
+    input logic in_eop,
+    input tag_t in_tag,
+
+    // Coefficients
+    input cplx_t phasor,
+    input cplx_t store_word,
+
+    // Products
+    output logic out_valid,
+    input logic out_ready,
+    output cplx_t out_data,
+    output logic out_last,
+    output logic out_eop,
+    output tag_t out_tag
+);
+
+  lip_spmul_rd_lane #(
+      .PASS_C_ONLY(1'b1)
+  ) u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .pass_type(pass_type),
+      .room(room),
+      .in_valid(in_valid),
+      .in_data(in_data),
+      .in_last(in_last),
+      .in_eop(in_eop),
+      .in_tag(in_tag),
+      .phasor(phasor),
+      .store_word(store_word),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data(out_data),
+      .out_last(out_last),
+      .out_eop(out_eop),
+      .out_tag(out_tag)
+  );
+
+endmodule
