@@ -314,6 +314,16 @@ engines take the bins in turn, each with its own 150-bit multiplier, which
 keeps up with lines of 256 samples (``test-phgen-cs`` measures one phasor per
 cycle on every stream at N_r = 256).
 
+Each CS engine (``lip_phgen_cs_geo``) is built from three parts, so that each
+can be laid out alone. ``lip_phgen_geo`` finds x, D and S of the bin as in the
+RD build. ``lip_phgen_cs_seed`` runs the seed program, that is the operand
+selection, the 150-bit adds, the division for P1 and the seed sums.
+``lip_phgen_cs_mul`` is the program's multiplier, itself split into its tile
+products (``lip_phgen_cs_tiles``) and its carry-save tree and final add
+(``lip_phgen_cs_reduce``). Every cut is at a register. The seed program
+registers the multiplier operands, the tiles register their rows and the
+final add registers the product.
+
 .. list-table:: Pass S2 phasor streams
    :header-rows: 1
 

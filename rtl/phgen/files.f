@@ -5,7 +5,10 @@ rtl/phgen/lip_phgen_round.sv
 rtl/phgen/lip_phgen_sincos.sv
 rtl/phgen/lip_phgen_geo.sv
 rtl/phgen/lip_phgen_shift.sv
+rtl/phgen/lip_phgen_cs_tiles.sv
+rtl/phgen/lip_phgen_cs_reduce.sv
 rtl/phgen/lip_phgen_cs_mul.sv
+rtl/phgen/lip_phgen_cs_seed.sv
 rtl/phgen/lip_phgen_cs_geo.sv
 rtl/phgen/lip_phgen_cs_lane.sv
 rtl/phgen/lip_phgen_cs.sv

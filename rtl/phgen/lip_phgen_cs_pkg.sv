@@ -2,6 +2,9 @@
 package lip_phgen_cs_pkg;
   import lip_pkg::*;
 
+  // Values and products of the seed program
+  localparam int SEED_W = 150;
+
   typedef struct packed {
     index_t win_idx;
     logic [63:0] phase1;

@@ -6,6 +6,7 @@ export PLATFORM = asap7
 
 # A unit may reuse the wrapper of another with other parameters
 PNR_WRAP_ingest_cs_chan = ingest_chan
+PNR_WRAP_phgen_cs_tiles_high = phgen_cs_tiles
 PNR_WRAPPER := $(or $(PNR_WRAP_$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NAME = lip_$(PNR_WRAPPER)_pnr
 export DESIGN_NICKNAME = lip_$(PNR_UNIT)
@@ -33,11 +34,17 @@ PNR_LOG2_N_route = 14
 PNR_LOG2_N ?= $(or $(PNR_LOG2_N_$(PNR_UNIT)),10)
 
 # Parts without a size parameter
-PNR_UNSIZED = axi route rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo spmul_lane
+PNR_UNSIZED = axi route rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo phgen_cs_seed \
+	phgen_cs_tiles phgen_cs_tiles_high phgen_cs_reduce spmul_lane
 
 # The FFT stage is the largest one with a twiddle multiply at that size
 PNR_PARAMS_fft_stage = M $(shell echo $$(($(PNR_LOG2_N) - 2)))
 PNR_PARAMS_ingest_cs_chan = BUILD 1
+
+# The tile products of the CS wide multiplier, slices 0 to 2 and 3 to 9 of
+# its operand b, as lip_phgen_cs_mul splits them
+PNR_PARAMS_phgen_cs_tiles = B_FIRST 0 B_SLICES 3
+PNR_PARAMS_phgen_cs_tiles_high = B_FIRST 3 B_SLICES 7
 
 # Four of the eight tap multipliers, about 35,000 cells. The other four are
 # the same instances.

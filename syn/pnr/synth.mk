@@ -40,7 +40,7 @@ pnr-synth:
 PNR_WRAPPED = $(patsubst syn/pnr/wrap/lip_%_pnr.sv,%,$(wildcard syn/pnr/wrap/lip_*_pnr.sv))
 
 # Units that reuse another wrapper with other parameters
-PNR_WRAPPED += ingest_cs_chan
+PNR_WRAPPED += ingest_cs_chan phgen_cs_tiles_high
 
 pnr-elab:
 	@failed=0; for unit in $(PNR_WRAPPED); do \
