@@ -40,9 +40,8 @@ hierarchy instead:
    For each unit it reports the worst path that enters through the unit's
    input pins, so the paths between units are listed unit by unit.
 
-Clocks are ideal and there is no wire load. ``clk`` carries the 215 ps
-ideal latency of ``constraint.sdc`` and the ports are timed against its
-virtual clock, as in the layout runs. Paths from ``rst_n`` are excluded in
+Clocks are ideal and there is no wire load. The ports are timed against
+the clock pin of a flip-flop, as in the layout runs (see "Constraints"). Paths from ``rst_n`` are excluded in
 this check only, because the reset has no buffer tree until placement.
 Each run writes ``build/synth/<build>-log2n<N>/summary.txt`` with the cells,
 macros and worst setup slack of every unit and of the linked block, and the
@@ -171,6 +170,15 @@ old format had matched. The table is from the two final runs
 Every unit of both builds meets 3.0 ns alone and linked, and so does every
 path between units.
 
+Since these runs the RD ``lip_spmul``, the power path of ``lip_out`` and the
+CS geometry engines of ``lip_phgen`` were split into modules for layout (see
+"Unit layout"). The cuts are at existing registers and each unit is the
+same cycle for cycle. The unit and top-level tests pass on the split RTL,
+and the old and new modules gave equal outputs in every cycle in
+side-by-side random simulations that are not kept in the tree. The
+full-size synthesis has not been run again on them. ``make synth-phgen-cs`` times one split CS geometry engine at
++148.6 ps (119,573 cells).
+
 ``lip_seq`` is now 31,735 cells and 2 macros in the RD build, against 72,454
 cells before, because its parameter sets moved from flip-flops into a slot
 RAM. Its worst path runs from the staging bank port (``job.stage``) into the
@@ -280,11 +288,28 @@ taps, three multiply lanes), one copy stands for all of them.
    * - ``phgen_geo``
      - ``lip_phgen_geo``, one geometry engine
      - (none)
-   * - ``phgen_cs_geo``
-     - ``lip_phgen_cs_geo``, one CS geometry engine
+   * - ``phgen_cs_seed``
+     - ``lip_phgen_cs_seed``, the seed program of one CS geometry engine
+       (its 150-bit adds and division)
      - (none)
-   * - ``out_power``
-     - ``lip_out_power``, the detected power path
+   * - ``phgen_cs_tiles``
+     - ``lip_phgen_cs_tiles``, the tile products of slices 0 to 2 of the
+       engine's wide multiply (27 tiles)
+     - (none)
+   * - ``phgen_cs_tiles_high``
+     - ``lip_phgen_cs_tiles``, slices 3 to 9 (28 tiles)
+     - (none)
+   * - ``phgen_cs_reduce``
+     - ``lip_phgen_cs_reduce``, the carry-save reduction of the wide
+       multiply
+     - (none)
+   * - ``out_power_lane``
+     - ``lip_out_power_lane``, one of the two lanes of the detected power
+       path (squares, collection banks and the azimuth adder chain)
+     - (none)
+   * - ``out_power_range``
+     - ``lip_out_power_range``, the rest of the power path (control,
+       accumulator RAM, range adders, scaling and uint16 conversion)
      - ``LOG2_N`` 10
    * - ``ingest_chan``
      - ``lip_ingest_chan``, one RD channel
@@ -297,12 +322,26 @@ taps, three multiply lanes), one copy stands for all of them.
      - ``lip_spmul_lane``, one S2 multiply lane of the CS build with its
        window multiply
      - ``WINDOW`` 1
+   * - ``spmul_rd_lane``
+     - ``lip_spmul_rd_lane``, one of the two multiply lanes of the RD
+       ``lip_spmul`` (window multiply, complex multiply and output FIFO)
+     - (none)
 
 The whole interpolation lane (``rcmc_lane``, 98,960 cells) is above the
 limit, so it is taken as its two halves, the two modules that
-``lip_rcmc_fir`` instantiates. ``ingest_cs_chan`` reuses the wrapper of
-``ingest_chan`` with ``BUILD`` set (``PNR_WRAP_ingest_cs_chan`` in
-``config.mk``).
+``lip_rcmc_fir`` instantiates. A CS geometry engine (130,586 cells) is its
+``lip_phgen_geo`` (``phgen_geo``), its seed program and its wide multiply,
+whose 55 tile products alone are 69,104 cells and are taken in two groups.
+The parts of the engine add up to 142,488 cells, because synthesis cannot
+optimize across the cuts. The power path of ``lip_out`` (65,010 cells) is
+two lanes of 26,036 cells and the range part of 14,830, and the RD
+``lip_spmul`` (73,419 cells) is its spectrum store and control around two
+lanes of 37,242 cells. Every cut is at a register that was already there,
+so the units are unchanged cycle for cycle. ``ingest_cs_chan`` reuses the
+wrapper of ``ingest_chan`` with ``BUILD`` set, and ``phgen_cs_tiles_high``
+the wrapper of ``phgen_cs_tiles`` with other slices (``PNR_WRAP_<part>`` in
+``config.mk``). The wrappers of the whole ``out_power`` and
+``phgen_cs_geo`` stay for the timing runs that read them.
 
 The flow stops synthesis when it infers a memory above
 ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits). The twiddle tables of
@@ -358,27 +397,24 @@ check. Times are in picoseconds.
      - Applies to
    * - clock period
      - 3000
-     - ``clk`` and the virtual clock ``vclk``
-   * - clock latency
-     - 215, ideal before the clock tree exists
      - ``clk``
-   * - clock source latency
-     - 215
-     - ``vclk``
    * - setup uncertainty
      - 50
-     - ``clk`` and ``vclk``
+     - ``clk``
+   * - reference pin of every port delay
+     - clock pin of the unit's first flip-flop by name, RAM macros left out
+     - every port except ``clk``
    * - input delay, maximum
-     - 900 against ``vclk``
+     - 900
      - every input except ``clk``
    * - input delay, minimum
-     - 40 against ``vclk``
+     - 40
      - every input except ``clk``
    * - output delay, maximum
-     - 900 against ``vclk``
+     - 900
      - every output
    * - output delay, minimum
-     - 0 against ``vclk``
+     - 0
      - every output
    * - driving cell
      - ``BUFx2_ASAP7_75t_R``
@@ -394,65 +430,75 @@ through a unit, such as the APB read path from ``paddr`` to ``prdata`` in
 input here. It comes from a reset synchronizer in the SoC, and the flow
 builds its buffer tree during placement.
 
-In the SoC, the register on the far side of a port hangs on the same clock
-tree as the unit's own registers, so its clock arrives about one insertion
-delay after the clock source. The port delays are therefore taken against
-``vclk``, which has the period of ``clk`` and a source latency of 215 ps.
-Source latency is used because the flow propagates every clock after clock
-tree synthesis and drops ideal network latency then. Before the tree exists
-``clk`` gets the same 215 ps as ideal latency, so the budgets mean the same
-thing in synthesis and in the layout. Earlier the ports were timed against
-the ideal clock while the registers behind them saw the propagated clock
-about 200 ps later. Every input that went straight into a register then
-needed one insertion delay of hold buffers at BC, and ``lip_axi`` took
-8,931 of them.
+In the SoC the register on the far side of a port hangs on the same clock
+tree as the unit's own registers. The port delays are therefore taken from
+the clock pin of one of the unit's flip-flops (``-reference_pin``), whose
+arrival follows the tree at each corner as the neighbour's would. The flop
+is the first by name, so that every read of the file picks the same pin.
+The flow writes the constraints out and reads them back at each stage, and
+``write_sdc`` keeps the reference pin by its literal name, so the pin chosen
+when synthesis reads the file is the one used to the end. ``clk`` has no
+ideal latency. OpenSTA adds the ideal latency of the reference pin to
+output delays but not to input delays, so with a latency every input would
+be early by that amount before the tree exists.
 
-The 215 ps is the fast-corner insertion delay of ``lip_axi``. The clock
-tree reports of this round's layouts (``report_clock_latency -scene`` on
-the database after clock tree synthesis, earliest and latest register) put
-it inside the spread of the units of some ten thousand cells and more:
+This assumes that the SoC balances its clock tree across units, which is
+the usual practice. A unit whose own tree is shallow, such as
+``lip_route`` (33 ps at BC against 106 to 127 ps for ``lip_csr``), must
+have its root delayed to the common insertion delay at the top level.
+
+Before this, the ports were timed against a virtual clock ``vclk`` with a
+source latency of 215 ps, the fast-corner insertion delay of ``lip_axi``.
+One latency cannot follow the tree from one corner to the other, because
+the insertion delay at WC is about 1.5 times that at BC. At BC a register
+early in the tree launched its output some 20 to 50 ps before the virtual
+clock's edge, so every output driven straight from a register needed hold
+buffers, and ``lip_csr`` took 1,665 of them and still missed BC hold after
+routing (see "Layout results"). ``make pnr-ports`` times a finished layout
+again in OpenSTA with its extracted parasitics, changing only the port
+constraints. On the ``csr`` and ``route`` layouts of that round it printed:
 
 .. list-table::
    :header-rows: 1
 
-   * - ``PNR_UNIT``
-     - Insertion delay at WC (ps)
-     - Insertion delay at BC (ps)
-   * - ``route``
-     - 59 to 61
-     - 33 to 34
+   * - Unit
+     - Ports timed against
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Hold endpoints failing at BC
    * - ``csr``
-     - 217 to 272
-     - 146 to 194
-   * - ``axi``
-     - 232 to 303
-     - 167 to 245
-   * - ``dce``
-     - 285 to 351
-     - 188 to 234
-   * - ``rcmc_sum``
-     - 228 to 268
-     - 150 to 181
+     - ``vclk`` at 215 ps
+     - +144.4, +624.4
+     - +109.7, -18.3
+     - 469
+   * - ``csr``
+     - first flop by name (``ch_enable[0]``, 188.1 ps at WC, 115.1 ps at BC)
+     - +144.4, +624.4
+     - +86.9, +53.4
+     - 0
+   * - ``csr``
+     - earliest flop for inputs, latest for outputs
+     - +171.2, +645.0
+     - +80.4, +51.7
+     - 0
+   * - ``route``
+     - ``vclk`` at 215 ps
+     - +812.9, +996.6
+     - +109.9, +15.9
+     - 0
+   * - ``route``
+     - any of its flops (all within 0.3 ps)
+     - +812.9, +996.6
+     - +100.0, +53.3
+     - 0
 
-One latency figure cannot follow the tree from one corner to the other,
-because the insertion delay at WC is about 1.4 to 1.5 times that at BC
-while the virtual clock stays put, so the two hold checks pull the figure
-apart. At BC a register early in the tree (about 150 ps) launches an
-output at about 195 ps after its clock-to-output delay, some 20 ps before
-the far register's clock at 215 ps. Outputs driven straight from registers
-therefore need about 20 ps of hold buffers at BC. At WC an input arrives at
-255 ps plus its input buffer and wire, while the latest registers see the
-clock at up to 350 ps, so a lower figure would soon need buffers on the
-inputs instead. In these layouts the repair endpoints were outputs at BC
-and RAM macro pins inside the units, and no input needed buffers, so
-215 ps sits near the balance point. ``lip_route`` is the exception. Its
-tree is only 33 to 61 ps deep, so every registered output of it needs
-about 135 ps of hold buffers at BC.
-
-Setup hardly depends on the figure. The tightest setup path is the APB
-read path of ``lip_csr`` from ``apb_paddr`` to ``apb_prdata``, which runs
-from port to port against ``vclk`` at both ends and had +10.4 ps at WC
-after global routing.
+The third ``csr`` row is the bound for a neighbour anywhere on the unit's
+tree. These netlists still carry the hold buffers inserted against
+``vclk``, which flatters the reference-pin rows, but the outputs keep more
+than 50 ps at BC against any flop of the unit, where ``vclk`` left them
+18.3 ps short. The synthesis netlist and the placed database of ``csr``
+give the same slack at both corners with either constraint, because the
+clock is ideal there.
 
 There is no timing exception in the layout runs. The only one anywhere is
 the ``rst_n`` false path of the whole-block check described above.
@@ -671,7 +717,67 @@ Results
 Layout results
 ~~~~~~~~~~~~~~
 
-The latest round ran three layouts side by side, ``route``, ``csr`` and
+The latest round ran ``csr`` and ``axi`` side by side on the tree of commit
+``d07d5fd``, with the ports still against the virtual clock at 215 ps and
+hold repaired with a 50 ps margin, which that commit set because the
+``csr`` layout below had lost 38 ps of BC hold after detailed routing. Each
+ran from its own clone on five cores (``PNR_CORES=3``) beside test builds
+held to the other three. Every figure was printed by
+``make pnr PNR_UNIT=<unit>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PNR_UNIT``
+     - ``LOG2_N``
+     - Cells
+     - Hold buffers
+     - Macros
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Router violations
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``csr``
+     - 14
+     - 21,606
+     - 3,204
+     - 0
+     - +120.8, +619.3
+     - +109.7, +10.1
+     - 0
+     - 108 min
+     - 9.2 GB
+     - passed
+   * - ``axi``
+     - (none)
+     - 21,141
+     - 4,133
+     - 5
+     - +600.4, +850.7
+     - +100.1, +16.0
+     - 0
+     - 95 min
+     - 7.5 GB
+     - passed
+
+Both units now have a clean layout, ``csr`` at its second finished attempt,
+but the margin bought it with hold buffers. ``csr`` took 1,825 of them
+after clock tree synthesis and 1,379 after global routing, against 1,665 in
+all at 20 ps, and routing still took some 40 ps of the margin at BC. In
+``axi`` the 1,955 inserted after clock tree synthesis sit on the address
+pins of the write-tracking register files in ``lip_axi_resp``, which is
+skew inside the unit (the repair started at -58.6 ps), and most of the
+2,178 after global routing on the outputs ``m_axi_wdata`` and
+``rd_ct_r_data``, 512 bits driven straight from registers. Those output
+buffers are what the virtual clock costs, and the reference-pin
+constraints of "Constraints" remove them. With those constraints the
+margin is back at 20 ps, because launch and capture now sit on the same
+tree and the clock wires that routing shortens move both. No layout has
+run with them yet.
+
+The round before ran three layouts side by side, ``route``, ``csr`` and
 ``seq``, on the tree of commit ``6df6fad`` (the final RTL of the job-queue
 change, with hold repair at a 20 ps margin through ``HOLD_SLACK_MARGIN``),
 each from its own clone, pinned to six cores at a lower priority than the
@@ -864,10 +970,9 @@ more than a hundred:
 * ``lip_route`` took 137, one chain on each of its registered outputs,
   because its own tree is six times shallower than the figure.
 
-A constraint that follows the tree at each corner would remove the first
-kind everywhere. OpenSTA can take the port delays against the clock pin of
-a register (``-reference_pin``), which moves with the corner as the SoC
-neighbour does. We have not tried it.
+A constraint that follows the tree at each corner removes the first kind,
+which is why the ports are now timed from a flop's clock pin (see
+"Constraints"). The second kind stays, since it is skew inside a unit.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -876,25 +981,20 @@ The following have no finished layout. Cell counts are from the flow's own
 synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
 * ``lip_seq`` on the final RTL of the job-queue change (34,925 cells, the
-  slot parameter sets in a RAM), whose layout had not finished detailed
-  routing when this document was written.
+  slot parameter sets in a RAM). Its one attempt had not finished detailed
+  routing (router at 10.8 GB) when the machine was needed, so it measured
+  nothing.
+* ``dce`` and ``rcmc_sum``, whose earlier attempts were stopped or killed
+  out of memory in detailed routing.
 * ``phgen_geo`` (32,311 cells), ``fft_stage`` (33,774), ``ingest_chan``
   (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,747), ``ct``
-  (45,917) and ``ingest_cs_chan`` (45,837), for lack of machine time. Each
-  is synthesized and waits in its own clone, and each needs some three
-  hours on the shared machine.
-* ``spmul``, the whole RD ``lip_spmul`` (73,419 cells). Its two lanes are
-  written inline in ``lip_spmul``, so no wrapper can take one of them
-  alone. The lane holds the same arithmetic as ``lip_spmul_lane`` (a
-  window multiply, a complex multiply and an output FIFO), and moving it
-  into a module of its own would make it a part of about 36,000 cells.
-* ``out_power`` (64,624 cells). ``lip_out_power`` is one module with its
-  six multipliers, its adder chains and their control inline, so it cannot
-  be split without an RTL change.
-* ``phgen_cs_geo``, one CS geometry engine (130,586 cells). Only its
-  ``lip_phgen_geo`` is a module of its own (``phgen_geo``), and the
-  multiplies, the 150-bit adds and the division of the seed program are
-  inline.
+  (45,917) and ``ingest_cs_chan`` (45,837), for lack of machine time.
+* The parts of the split RD ``lip_spmul``, power path and CS geometry
+  engine: ``spmul_rd_lane`` (37,242 cells),
+  ``out_power_lane`` (26,036), ``out_power_range`` (14,830),
+  ``phgen_cs_seed`` (34,576), ``phgen_cs_tiles`` (34,635),
+  ``phgen_cs_tiles_high`` (30,337) and ``phgen_cs_reduce`` (10,629). Each
+  is synthesized by the flow (``make pnr-synth``) and none is laid out.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   each above 100,000 cells at every size (246,660, 371,075, 315,509 and
   101,500 cells in ``make synth-rd SYNTH_LOG2_N=8``). Their parts above
@@ -903,6 +1003,6 @@ synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
   ``lip_phgen``, and the packing and writer of ``lip_out``.
 * ``lip_ingest`` as a whole, which is two channels of 35,118 cells in the RD
   build. One channel stands for both.
-* ``lip_csr``, whose layout on the final RTL misses hold at BC, as
-  described above. The narrower staging output took its hold buffers from
-  3,062 to 1,665.
+* ``route``, ``csr`` and ``axi`` have passing layouts, but under the
+  virtual-clock constraints. None of the three has been laid out with the
+  reference-pin constraints that the tree now holds.

@@ -152,8 +152,8 @@ build and kept under a digest of the unchanged tree.
 | `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
-| `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_mul`, `rcmc_sum`, `phgen_geo`, `phgen_cs_geo`, `out_power`, `ingest_chan`, `ingest_cs_chan`, `spmul_lane`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`; prints cells, hold buffers, macros, slack per corner, router violations, wall time and peak memory |
-| `make pnr-elab`, `make pnr-synth PNR_UNIT=<unit>` | every layout wrapper elaborated with slang; the flow's synthesis step alone, with its cell count |
+| `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_mul`, `rcmc_sum`, `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`, `phgen_cs_tiles_high`, `phgen_cs_reduce`, `out_power_lane`, `out_power_range`, `ingest_chan`, `ingest_cs_chan`, `spmul_lane`, `spmul_rd_lane`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`; prints cells, hold buffers, macros, slack per corner, router violations, wall time and peak memory |
+| `make pnr-elab`, `make pnr-synth PNR_UNIT=<unit>`, `make pnr-ports PNR_UNIT=<unit>` | every layout wrapper elaborated with slang; the flow's synthesis step alone, with its cell count; a finished layout timed again with its ports against its own constraints, a virtual clock 215 ps late and flop clock pins |
 | `make gls-top-reset`, `make gls-top-chain`, `make gls-unit-<unit>` | the RD block synthesized at `LOG2_N = 9`, started from X in Icarus through reset; the `preload` test on the same netlist; the unit tests of `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` on their own netlists (outside CI) |
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
@@ -340,15 +340,18 @@ every other unit kept because its elaboration had not changed, see
 Every unit of both builds meets 3.0 ns alone and linked, and so does every
 path between units.
 
-Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
-ports against a virtual clock 215 ps late, hold repaired with a 20 ps
-margin, three layouts side by side on a shared machine; details, the hold
-buffers and the units not laid out in `doc/physical.rst`):
+Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners;
+details, the hold buffers and the units not laid out in
+`doc/physical.rst`). These ran with the ports against a virtual clock
+215 ps late, `route` with hold repaired to a 20 ps margin and `csr` and
+`axi` to 50 ps. The tree now times the ports from a flop's clock pin with a
+20 ps margin, and no layout has run with that yet.
 
 | `PNR_UNIT` | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `route` | (none) | 4,311 | 168 | 0 | +812.9, +996.6 ps | +109.9, +15.9 ps | 0 | 117 min | 4.7 GB | passed |
-| `csr` | 14 | 20,067 | 1,665 | 0 | +144.4, +624.4 ps | +109.7, -18.3 ps | 0 | 204 min | 8.3 GB | failed, BC hold |
+| `csr` | 14 | 21,606 | 3,204 | 0 | +120.8, +619.3 ps | +109.7, +10.1 ps | 0 | 108 min | 9.2 GB | passed |
+| `axi` | (none) | 21,141 | 4,133 | 5 | +600.4, +850.7 ps | +100.1, +16.0 ps | 0 | 95 min | 7.5 GB | passed |
 
 Planted bugs (`make mutants`, deliberate test bugs): the table holds 55 rows
 drawn over every unit, 30 from the first draw, 9 from the new files of the
@@ -395,30 +398,33 @@ in the RTL. The release work (a clean layout of every unit, the gate-level
 run of a whole job on the final RTL, and CI within its two-core limit) is
 not finished, so this tree is not a release.
 
-- Layout. Only `route` has a passing layout on the current constraints. The
-  layout of `csr` on the final RTL is routed with no violation and meets
-  setup at both corners, but misses hold at BC by 18.3 ps (total -2,591 ps)
-  on outputs driven straight from registers (`job_copy_data`, and the other
-  staging and configuration outputs). Its clock reaches those registers at
-  about 110 ps at BC, against the 215 ps of the virtual clock, and the hold
-  repair, which reached +20 ps after global routing, did not hold up at BC
-  after detailed routing. `seq` had not finished detailed routing when this
-  tree was written. `rcmc_sum` was killed out of memory in detailed routing
-  in an earlier round, and `axi` and `dce` were stopped in their first
-  detailed-routing pass then, so they have no result. `phgen_geo`,
-  `fft_stage`, `ingest_chan`, `rcmc_mul`, `spmul_lane`, `ct` and
-  `ingest_cs_chan` (32,311 to 45,917 cells) are synthesized for layout and
-  have not been laid out for lack of machine time. `spmul` (73,419 cells),
-  `out_power` (64,624) and `phgen_cs_geo` (130,586) are above 60,000 cells
-  and cannot be split by a wrapper, because the blocks inside them are
-  written inline. A detailed router of `csr` or `seq` held 8 to 11 GB, so
-  no more than two layouts fit beside a CI run in 24 GB.
-- Layout constraints. The ports are timed against a virtual clock with one
-  latency figure (215 ps), which cannot follow the clock tree from BC to
-  WC. Outputs driven straight from registers early in the tree need about
-  20 ps of hold buffers at BC. The flow's memory inference limit is raised
-  to 8,192 bits for `fft` and `fft_stage` only, because it takes the two
-  twiddle tables of 256 x 32 bits for memories.
+- Layout. `route`, `csr` and `axi` have passing layouts, made under the
+  earlier virtual-clock port constraints. Against that clock every output
+  driven straight from a register needed hold buffers at BC, so `csr` took
+  3,204 and `axi` 4,133, most on such outputs and, in `axi`, on the address
+  pins of its write-tracking register files (skew inside the unit). The
+  ports are now timed from a flop's clock pin. `make pnr-ports` on the
+  earlier `csr` layout, whose outputs still carry the buffers added against
+  the virtual clock, gives every output more than 50 ps of BC hold that
+  way, but no layout has run with these constraints. `seq` has no
+  finished layout (its one attempt was stopped in detailed routing), nor
+  have `dce` and `rcmc_sum` (stopped or killed out of memory in earlier
+  rounds). `phgen_geo`, `fft_stage`, `ingest_chan`, `rcmc_mul`,
+  `spmul_lane`, `ct` and `ingest_cs_chan` (32,311 to 45,917 cells), and the
+  parts of the split RD `lip_spmul`, power path and CS geometry engine
+  (`spmul_rd_lane`, `out_power_lane`, `out_power_range`, `phgen_cs_seed`,
+  `phgen_cs_tiles`, `phgen_cs_tiles_high`, `phgen_cs_reduce`, 10,629 to
+  37,242 cells) are synthesized for layout and have not been laid out for
+  lack of machine time. A detailed router of `csr` or `seq` holds 8 to
+  11 GB, so no more than two layouts fit beside a CI run in 24 GB.
+- Full-size synthesis (`make synth-rd`, `make synth-cs`) has not been run
+  again since the RD `lip_spmul`, the power path of `lip_out` and the CS
+  geometry engines were split into modules for layout. The splits keep
+  every register in place and the tests pass unchanged, and the split CS
+  geometry engine meets 3.0 ns in `make synth-phgen-cs` (+148.6 ps).
+- The flow's memory inference limit is raised to 8,192 bits for `fft` and
+  `fft_stage` only, because it takes the two twiddle tables of 256 x 32
+  bits for memories.
 - Gate-level. `make gls-top-reset` runs the RD block synthesized at
   `LOG2_N = 8` with the five largest datapath units (`lip_fft` twice,
   `lip_rcmc`, `lip_phgen`, `lip_out`, 1.28 million cells) kept at RTL,
