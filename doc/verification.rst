@@ -610,10 +610,10 @@ with 128 reads in flight, but channel 1 has no job queued at that moment.
 The table above is from an earlier run with every simulation instrumented,
 before the job-queue change added cover points and lines. CI's own
 configuration, with plain top-level testbenches and
-``test-top-cov-abort_reads`` instrumented, ran end to end in the two-core
-``.ci/run`` of commit ``0ab90c7``: 97 of 97 cover points, 4,353 of 4,366
-lines and 1,777 of 1,777 branches. The 13 lines it never ran are listed in
-the README's known issues.
+``test-top-cov-abort_reads`` instrumented, ran end to end in the eight-core
+``.ci/run`` of the README's "CI time": 97 of 97 cover points, 4,363 of
+4,372 lines and 1,780 of 1,780 branches. The nine lines it never ran are
+listed in the README's known issues.
 
 Top-level tests in the run, all passed: ``abort_reads``, ``read_error``,
 ``chain``, ``preload``, ``edge``, ``centroid-high``, ``centroid-low``,

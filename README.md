@@ -385,11 +385,11 @@ idle and QUIESCE rules of `lip_axi` (depth 10). `make formal-faults` shows
 that each proof fails on one planted one-line fault (21 rows, all caught
 when last run).
 
-Coverage (`make coverage`, in CI, `doc/verification.rst`): the two-core
-`.ci/run` above printed 4,353 of 4,366 lines (99.7 %), 1,777 of 1,777
+Coverage (`make coverage`, in CI, `doc/verification.rst`): the `.ci/run`
+under "CI time" printed 4,363 of 4,372 lines (99.8 %), 1,780 of 1,780
 branches and 97 of 97 cover points from CI's own instrumented run, after the
-listed exclusions. The lines never run are 12 in `lip_seq` and one in
-`lip_csr` (see the known issues).
+listed exclusions. The lines never run are two in `lip_seq` and seven in
+`lip_phgen` (see the known issues).
 
 ## Known issues
 
@@ -444,12 +444,16 @@ not finished, so this tree is not a release.
   machine, so it was not measured on an otherwise idle machine. The
   eight-core time of this tree has not been measured. The last eight-core
   figure, 2,690 s, is of the tree before the changes under "CI time".
-- Coverage. CI's instrumented run never runs 12 lines of `lip_seq`. Seven
-  are the `next_pass` steps after passes W, B, C, T, S1 and S2 as inlined at
-  RESUME, because the unit test resumes a held job only after passes R and
-  A, and three are a stop by an error or ABORT while a job is held. The
-  top-level tests that hold after later passes are not instrumented. One line of `lip_csr`, the write of `JOB_AUX_BASE_HI`, is
-  run only by `test-top-regmap`, which is not instrumented either.
+- Coverage. CI's instrumented run leaves nine lines unrun. Line 63 of
+  `lip_seq.sv` is the `default` arm of `next_pass`, whose other arms are
+  excluded because Verilator 5.052 leaves the counter of a case arm that
+  returns from a function at zero although it runs. Line 128 of
+  `lip_seq_slots.sv` is the `default` arm of the copy and load engine's
+  state register, and lines 22 to 29 of `lip_phgen_cs_mul.sv` are a
+  constant function that sizes the two tile groups at elaboration. None of
+  them has an exclusion row. Each row of `dv/coverage/exclusions.tsv` names
+  the first line of its range, and the report stops when that line has
+  moved.
 - Coverage in CI counts the unit tests and one instrumented top-level test
   (`test-top-abort_reads`). The other top-level tests run plain, because an
   instrumented top-level testbench runs about four times slower. With every
