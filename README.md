@@ -166,30 +166,38 @@ SymbiYosys and its solvers).
 ### CI time
 
 CI must finish within 120 minutes on two cores. A whole `.ci/run` of commit
-`0ab90c7` on a clean clone, with an empty HOME and `CI=true`, pinned to two
-cores (`taskset -c 0,1`), passed in 5,285 s (88 minutes). No other build ran
-on those two cores. Two layouts and a gate-level simulation ran on the other
-six, so the memory bus and caches were shared. `make ci` prints a line
-`ci part <name>: <wall> s wall, <user> s user, <sys> s sys` as each part
-ends, and every top-level test prints the same figures for itself. The parts
-of the checks make overlap in time, so only their CPU times add up.
+`8c7bdf3` on a clean clone, with an empty HOME and `CI=true`, pinned to two
+cores (`taskset -c 0,1`) on an otherwise idle eight-core machine, passed in
+5,454 s (91 minutes), 180.3 CPU minutes. The same run on all eight cores of
+the idle machine passed in 1,569 s (26 minutes, commit `c71fa66`, whose
+checked content is the same, as the later commits change only the README
+and `doc/`). `make ci` prints a line `ci part <name>: <wall> s wall, <user>
+s user, <sys> s sys` as each part ends, and every top-level test prints the
+same figures for itself. The parts of the checks make overlap in time, so
+only their CPU times add up.
 
-| Part | Targets | Wall (s) | CPU (min) |
-| --- | --- | --- | --- |
-| Builds | `tb`, `tb-cs` and the instrumented RD testbench, `lint`, every unit testbench | 1,109 | 36.8 |
-| Top-level tests | every `test-top-*` | 4,164 | 69.9 |
-| of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 47.4 |
-| of which the short tests | the other 57 `test-top-*` | | 22.5 |
-| Planted-bug rows | the 55 rows of `mutants` | 2,713 | 45.0 |
-| Unit tests | every `test-<unit>` and `test-model` | 489 | 8.1 |
-| Proofs | `formal`, 19 proofs | 542 | 9.1 |
-| Elaboration checks | `elab` | 317 | 5.4 |
-| Checks in all | the five parts above, sharing the cores | 4,169 | 137.7 |
-| Coverage report | `coverage-report` | 2 | 0.0 |
-| Whole run | `make ci` | 5,285 | 174.5 |
+| Part | Targets | Two cores, wall (s) | Two cores, CPU (min) | Eight cores, wall (s) | Eight cores, CPU (min) |
+| --- | --- | --- | --- | --- | --- |
+| Builds | `tb`, `tb-cs` and the instrumented RD testbench, `lint`, every unit testbench | 1,073 | 35.6 | 311 | 39.1 |
+| Top-level tests | every `test-top-*` | 4,369 | 74.6 | 1,227 | 82.9 |
+| of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 45.3 | | 50.2 |
+| of which the short tests | the other 57 `test-top-*` | | 29.3 | | 32.7 |
+| Planted-bug rows | the 55 rows of `mutants` | 2,589 | 43.1 | 1,244 | 48.3 |
+| Unit tests | every `test-<unit>` and `test-model` | 513 | 8.5 | 524 | 9.2 |
+| Proofs | `formal`, 19 proofs | 702 | 11.8 | 747 | 13.2 |
+| Elaboration checks | `elab` | 379 | 6.4 | 201 | 6.7 |
+| Checks in all | the five parts above, sharing the cores | 4,374 | 144.5 | 1,249 | 160.3 |
+| Coverage report | `coverage-report` | 2 | 0.0 | 2 | 0.0 |
+| Whole run | `make ci` | 5,454 | 180.3 | 1,569 | 199.5 |
 
-The two cores were busy for all but about two minutes of core time. Its
-cost came down from about 220 CPU minutes by three changes. Every generated
+The two-core run is 54 s over the 90 minutes aimed at and 29 minutes inside
+the limit. An earlier two-core run of commit `0ab90c7`, with other work on
+the remaining six cores, took 5,285 s, and since then the sequencer's unit
+test has grown by its held-job cases and three units were split into
+modules for layout. The eight-core CPU time is higher than the two-core one
+because the cores share their caches and clock.
+
+The suite's cost came down from about 220 CPU minutes by three changes. Every generated
 file of the top-level builds is compiled on its own (`--output-groups 0`),
 which takes a third less CPU time than the few concatenated files and ends
 the single-file compile that ran alone for minutes. A planted-bug row
@@ -394,9 +402,9 @@ listed exclusions. The lines never run are two in `lip_seq` and seven in
 ## Known issues
 
 None of these is a known data corruption, lost completion record or hang
-in the RTL. The release work (a clean layout of every unit, the gate-level
-run of a whole job on the final RTL, and CI within its two-core limit) is
-not finished, so this tree is not a release.
+in the RTL. The release work (a clean layout of every unit under the
+current constraints, and the gate-level runs on the final RTL) is not
+finished, so this tree is not a release.
 
 - Layout. `route`, `csr` and `axi` have passing layouts, made under the
   earlier virtual-clock port constraints. Against that clock every output
@@ -437,13 +445,14 @@ not finished, so this tree is not a release.
   tests on their own netlists (`make gls-unit-out`, `make gls-unit-fft`).
   `lip_rcmc` (371,317 cells) and `lip_phgen` (315,731) have not been run on
   gates for lack of a memory window next to the layouts, since each needs
-  about 5 GB (see `doc/physical.rst`).
-- CI time on two cores is 88 minutes (5,285 s, see "CI time"), two
-  minutes inside the 90 aimed at. That run had its two cores alone, but two
-  layouts and a gate-level simulation ran on the other six cores of the
-  machine, so it was not measured on an otherwise idle machine. The
-  eight-core time of this tree has not been measured. The last eight-core
-  figure, 2,690 s, is of the tree before the changes under "CI time".
+  about 5 GB (see `doc/physical.rst`). `lip_spmul`, a gate unit of
+  `make gls-top-chain`, has been split into lane modules since that run,
+  which has not been made again.
+- CI time on two cores is 91 minutes (5,454 s on an otherwise idle
+  machine, see "CI time"), 54 s over the 90 aimed at and inside the
+  120-minute limit. The parts that cost most are the top-level tests
+  (74.6 CPU minutes, 45.3 of them the five long runs) and the planted-bug
+  rows (43.1).
 - Coverage. CI's instrumented run leaves nine lines unrun. Line 63 of
   `lip_seq.sv` is the `default` arm of `next_pass`, whose other arms are
   excluded because Verilator 5.052 leaves the counter of a case arm that
