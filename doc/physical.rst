@@ -441,6 +441,8 @@ when synthesis reads the file is the one used to the end. ``clk`` has no
 ideal latency. OpenSTA adds the ideal latency of the reference pin to
 output delays but not to input delays, so with a latency every input would
 be early by that amount before the tree exists.
+The synthesis timing targets (``make synth``, ``make synth-ctl`` and the
+others) read the same file and have not been run since it changed.
 
 This assumes that the SoC balances its clock tree across units, which is
 the usual practice. A unit whose own tree is shallow, such as
