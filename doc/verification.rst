@@ -110,7 +110,7 @@ make target and top-level tests by ``test-top-<name>``.
        pulses, overflow, statistics, counts across the 32-bit wrap
      - ``test-ingest``, ``ingest``, ``stats``, ``cs_ingest``
    * - Job queue, validation, release point, holds and STEP
-     - ``test-seq``, ``queue``, ``regs``
+     - ``test-seq``, ``queue``, ``regs``, ``soak``, ``cs_soak``
    * - Queue slots in RAM, completion records of one cycle, RECORD_FULL,
        held APB accesses, UPDATE cut-off, ABORT during a load
      - ``nine_records``, ``record_full``, ``submit_empty``,
@@ -446,6 +446,49 @@ boundary under STEP, and after the job for a pass that runs without a hold.
        right data; STATUS, DONE_TAG and SUBMIT_RESULT at their reset values
        and no memory traffic; the next job equals the model at every pass
      - ``seq_reset_in_copy``
+   * - ``soak``
+     - 256 x 256 jobs on both channels, each on a segment of its own, under
+       SUBMIT, UPDATE (accepted, NO_JOB and BAD_TRIM), RESUME, ABORT0,
+       ABORT1, STEP changes and DONE_POP at random times from a fixed seed.
+       Records are left unread for spells, and bursts of SUBMIT run into
+       the full queue and the full record store
+     - QUEUE_COUNT + DONE_COUNT equal to the jobs accepted and not popped at
+       every STATUS read; every SUBMIT and UPDATE result as the queue rules
+       give it; every record in the order the rules give, with its tag,
+       slot, channel and status; the output image of every clean job
+       bit-exact with the model under the AZ_START of its last accepted
+       UPDATE; a hold after the raw pass of every clean job with
+       JOB_CTRL.HOLD; at the end an empty queue and exactly one record per
+       accepted job
+     -
+   * - ``cs_soak``
+     - the same on the CS build
+     - as ``soak``
+     -
+
+The soak tests keep a firmware view of the queue and predict every result
+from the rules of the interface specification. QUEUE_COUNT + DONE_COUNT
+changes only with an accepted SUBMIT or a DONE_POP, so the test checks it at
+every STATUS read and knows RECORD_FULL exactly. A job can end at any time,
+so the test aims ABORT and UPDATE only at a state in which no job can end
+before the request: an empty queue, a hold, or an active job short of its
+last pass, which cannot end before it has run that pass. ABORT
+then places the records of the jobs ahead of the active one, then the
+removed jobs in submission order, then the active job once it has stopped.
+A SUBMIT outside such a state reads STATUS again after its result, and only
+when a record appeared in between may the reason be the one after the job
+end. Every job reads the same scene rows, so a clean image must equal one of
+two images of the model, the second with AZ_START eight samples later, which
+an accepted UPDATE of a queued or held job selects. Only the output image is
+compared, not the buffers of the earlier passes. The pulses of aborted jobs
+still waiting in the digitizer are dropped, so the next live segment of the
+channel follows as a gap or a resynchronization, and firmware moves the
+floor up to that segment when aborted jobs have left it too far behind for
+the ring. The run lasts ``+soak_cycles`` cycles of random requests, with no
+new SUBMIT in the last third, and then every job is run to its end and every
+record read. The test fails if its seed did not reach QUEUE_FULL,
+RECORD_FULL, each kind of UPDATE result, ABORT of both channels, a hold, and
+a clean, a removed and a stopped job.
 
 All these tests were run on the final RTL of the change with the seeds in
 ``dv/top/top.mk``. Every one passes in both builds. ``cs_update_grant``

@@ -679,3 +679,66 @@ double tb_chain_model_centroid(void)
            geometry.doppler_centroid / geometry.prf);
     return ratio - geometry.doppler_centroid / geometry.prf;
 }
+
+/*
+ * Output images of the model job kept by index, so that jobs run on the
+ * same scene at other bases can be compared with them after the model has
+ * run its output pass again with another AZ_START
+ */
+#define KEPT_IMAGES 2
+static uint32_t *kept_image[KEPT_IMAGES];
+static unsigned kept_rows[KEPT_IMAGES];
+static unsigned kept_row_words[KEPT_IMAGES];
+static uint32_t kept_stride[KEPT_IMAGES];
+
+int tb_chain_keep_output(int index)
+{
+    unsigned rows, words, row;
+
+    if (!model_ready || index < 0 || index >= KEPT_IMAGES)
+        return -1;
+    rows = lip_format_rows(&job);
+    words = lip_format_pixels(&job) * lip_format_element_bytes(&job) / 4;
+    free(kept_image[index]);
+    kept_image[index] = malloc((size_t)rows * words * sizeof(uint32_t));
+    for (row = 0; row < rows; row++)
+        lip_memory_read_words(&model_memory,
+                              job.out_base + (uint64_t)row * job.out_stride,
+                              &kept_image[index][(size_t)row * words], words);
+    kept_rows[index] = rows;
+    kept_row_words[index] = words;
+    kept_stride[index] = job.out_stride;
+    return 0;
+}
+
+/* Words of the image at out_base that differ from a kept image, or -1 */
+long long tb_chain_compare_kept(int index, long long out_base)
+{
+    unsigned row, word, words;
+    uint32_t *line;
+    long long bad = 0;
+
+    if (index < 0 || index >= KEPT_IMAGES || !kept_image[index])
+        return -1;
+    words = kept_row_words[index];
+    line = malloc((size_t)words * sizeof *line);
+    for (row = 0; row < kept_rows[index]; row++) {
+        uint64_t address = (uint64_t)out_base + (uint64_t)row * kept_stride[index];
+        const uint32_t *expected = &kept_image[index][(size_t)row * words];
+
+        tb_mem_read_bytes(address, line, (size_t)words * sizeof *line);
+        for (word = 0; word < words; word++) {
+            if (line[word] == expected[word])
+                continue;
+            if (!bad)
+                printf("image at 0x%010llx: first difference at 0x%010llx, "
+                       "expected 0x%08x, seen 0x%08x\n",
+                       (unsigned long long)out_base,
+                       (unsigned long long)(address + 4 * word),
+                       expected[word], line[word]);
+            bad++;
+        }
+    }
+    free(line);
+    return bad;
+}

@@ -114,6 +114,11 @@ package tb_pkg;
     input longint address,
     input longint bytes
   );
+  import "DPI-C" function int tb_chain_keep_output(input int index);
+  import "DPI-C" function longint tb_chain_compare_kept(
+    input int index,
+    input longint out_base
+  );
 
   // Ingest reference of the statistics test
   import "DPI-C" function void tb_ingest_init(

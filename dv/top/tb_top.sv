@@ -291,6 +291,7 @@ module tb_top #(
     `include "test_enable.svh"
     `include "test_meet.svh"
     `include "test_jobq.svh"
+    `include "test_soak.svh"
   endclass
 
   tb_bench bench;
@@ -404,6 +405,7 @@ module tb_top #(
       "abort_load", "cs_abort_load": bench.test_abort_load();
       "copy_wait", "cs_copy_wait": bench.test_copy_wait();
       "reset_copy", "cs_reset_copy": bench.test_reset_copy();
+      "soak", "cs_soak": bench.test_soak();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

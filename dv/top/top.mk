@@ -183,6 +183,10 @@ $(eval $(call TB_CS_TEST,cs_abort_load,77))
 $(eval $(call TB_CS_TEST,cs_copy_wait,78))
 $(eval $(call TB_CS_TEST,cs_reset_copy,79))
 
+# Random soak of the job queue on both channels
+$(eval $(call TB_TEST,soak,60,+soak_cycles=2000000))
+$(eval $(call TB_CS_TEST,cs_soak,80,+soak_cycles=2000000))
+
 .PHONY: tb tb-cs
 tb: $(TB_BIN)
 tb-cs: $(TB_CS_BIN)
