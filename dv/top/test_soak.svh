@@ -44,7 +44,7 @@ bit soak_region_busy[SoakRegions];
 
 // Latest STATUS poll. The state is settled when no job can end before the
 // next request: no job queued, a hold, or an active job short of its last
-// pass (a pass start takes a load of at least 29 cycles).
+// pass, which it must still load and run.
 logic [31:0] soak_status;
 int soak_queued;
 int soak_done;
