@@ -494,11 +494,11 @@ With the seeds and the 2,000,000 cycles of ``dv/top/top.mk``, ``soak``
 accepted 70 of 148 SUBMIT (36 refused with QUEUE_FULL and 42 with
 RECORD_FULL) and read 70 records: 6 clean jobs whose images matched, 55
 removed and 9 stopped by 30 ABORTs, with up to 15 records waiting. It passed
-6,930 checks in 2,002,904 cycles and 101 s of CPU time. ``cs_soak`` accepted
+6,930 checks in 2,002,904 cycles and 101 to 102 s of CPU time in two runs. ``cs_soak`` accepted
 57 of 111 SUBMIT (21 QUEUE_FULL, 33 RECORD_FULL) and read 57 records: 8
 clean with matching images, 38 removed and 11 stopped by 19 ABORTs, with up
-to 16 records waiting. It passed 6,601 checks in 2,003,435 cycles and 118 s
-of CPU time. No SUBMIT met a job end in either run.
+to 16 records waiting. It passed 6,601 checks in 2,003,435 cycles and 98 to
+118 s of CPU time in two runs on the shared machine. No SUBMIT met a job end in either run.
 
 All these tests were run on the final RTL of the change with the seeds in
 ``dv/top/top.mk``. Every one passes in both builds. ``cs_update_grant``
