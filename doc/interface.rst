@@ -740,7 +740,9 @@ set the sequencer holds after every pass but the last, whose end is the end of
 the job. At a hold ``STATUS.HELD`` and
 ``IRQ_STATUS.HOLD`` are set, every write of the finished pass has its B
 response, and memory reflects the pass exactly. RESUME continues with the next
-pass. RESUME while not held has no effect.
+pass. RESUME while not held has no effect. A held job is still the active job
+of its channel, so ABORT of that channel stops it at the hold without a
+RESUME, and it ends with one ABORTED record.
 
 Queue slots
 ^^^^^^^^^^^
@@ -798,7 +800,10 @@ its grant G to G + 28, cancels the load. The pass does not start, and the job
 ends with ABORTED and one record, as a stop at a pass boundary. When that is
 the job's first load, the job has made no memory traffic. An ABORT whose
 request cycle is the cycle a first load would be granted removes the job
-while it is still queued, with the same record.
+while it is still queued, with the same record. Queued jobs of the channel
+that the same ABORT removes end in its request cycle, while the cancelled job
+ends when its stop completes, so their records come ahead of its own, as for
+any stop (see "Errors and stops").
 
 Jobs that end in the same cycle write their records in this order: the
 active job, then the queued jobs that ABORT removes in submission order, a
