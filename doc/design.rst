@@ -242,19 +242,22 @@ lane 1. ``tag`` is the low bits of the cell pair in passes B, D, S1 and S3,
 of the pulse in pass A and of the Doppler bin in pass S2.
 
 In the RD build ``lip_spmul`` runs each lane of a pass A or C beat through its
-own ``lip_spmul_rd_lane``, which holds the window multiply, the complex
-multiply and an output FIFO. The spectrum store, the pass control and the
-entry of a beat are shared, so both lanes take the same beats and their FIFOs
-fill and drain together. A pass A beat carries one sample, and the second lane
-then writes zeros.
+own ``lip_spmul_lane``, which holds the window multiply, the complex multiply
+and an output FIFO. The spectrum store and the pass control are shared, and
+both lanes see the same valids and readies, so they take the same beats and
+their FIFOs fill and drain together. A pass C beat waits for its phasor beat
+and a pass A beat does not. A pass A beat carries one sample, and the second
+lane then writes zeros.
 
 The CS build has three multiplier lanes in ``lip_spmul``, each with its own
 stream pair, because S2 multiplies one range line three times on its way
 through the two FFTs. ``spmul_in``/``spmul_out`` carry the Φ1 multiply,
 ``spmul_in2``/``spmul_out2`` the Φ2 multiply with the range window and
 ``spmul_in3``/``spmul_out3`` the Φ3 multiply with the azimuth window, all
-one lane at one sample per cycle. The RD build leaves the second and third
-pairs idle. The CS build in turn has no pass R, A, W or C logic in
+one lane at one sample per cycle. Each goes through its own
+``lip_spmul_lane``, the module of the RD lanes, which joins the data with the
+lane's phasor stream. The Φ1 lane is built without the window multiply. The
+RD build leaves the second and third pairs idle. The CS build in turn has no pass R, A, W or C logic in
 ``lip_spmul`` and ``lip_phgen`` and ties their RD ports idle. In pass T ``lip_spmul`` writes entry i of the store from line 0
 (low word) and line 1 (high word).
 

@@ -319,13 +319,13 @@ taps, three multiply lanes), one copy stands for all of them.
        gather buffer and block writer
      - ``LOG2_N`` 10, ``BUILD`` 1
    * - ``spmul_lane``
-     - ``lip_spmul_lane``, one S2 multiply lane of the CS build with its
+     - ``lip_spmul_lane`` as one S2 multiply lane of the CS build, with its
        window multiply
      - ``WINDOW`` 1
    * - ``spmul_rd_lane``
-     - ``lip_spmul_rd_lane``, one of the two multiply lanes of the RD
+     - ``lip_spmul_lane`` as the second of the two multiply lanes of the RD
        ``lip_spmul`` (window multiply, complex multiply and output FIFO)
-     - (none)
+     - ``PHASOR_ONLY`` 1
 
 The whole interpolation lane (``rcmc_lane``, 98,960 cells) is above the
 limit, so it is taken as its two halves, the two modules that

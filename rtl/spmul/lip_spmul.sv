@@ -1,6 +1,6 @@
 // Spectrum store and the complex multiplies of passes R, A, W and C.
 // Passes R and W write the store as beats arrive. In passes A and C each lane
-// of a beat runs through its own lip_spmul_rd_lane (window scaling, complex
+// of a beat runs through its own lip_spmul_lane (window scaling, complex
 // multiply, output FIFO), and a beat only enters when the FIFOs are sure to
 // have room for it, so nothing in the pipeline ever waits on out.ready. The CS
 // build has none of this and runs passes T and S2 in lip_spmul_cs on the same
@@ -48,8 +48,6 @@ module lip_spmul
 
     // Entry
     logic rd_in_ready;
-    logic can_enter;
-    logic enter;
     logic pop;
 
     // Spectrum store
@@ -59,11 +57,12 @@ module lip_spmul
     logic [LOG2_N-1:0] ram_addr;
     cplx_t ram_wdata;
 
-    // Lanes. Both take the same beats and the same out.ready, so their FIFOs
-    // fill and drain together, and the entry and output control of lane 0
-    // serve both.
+    // Lanes. Both see the same valids, readies and pass, so they take the same
+    // beats and their FIFOs fill and drain together, and the entry and output
+    // control of lane 0 serve both.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [LANES-1:0] room;
+    logic [LANES-1:0] lane_in_ready;
+    logic [LANES-1:0] lane_phasor_ready;
     logic [LANES-1:0] lane_valid;
     logic [LANES-1:0] lane_last;
     logic [LANES-1:0] lane_eop;
@@ -111,23 +110,9 @@ module lip_spmul
     assign mult_pass  = active && (pass_type inside {PASS_A, PASS_C});
 
     // Entry of one beat
-    assign can_enter  = room[0];
-
-    always_comb begin
-      rd_in_ready  = 1'b0;
-      phasor.ready = 1'b0;
-      if (store_pass) begin
-        rd_in_ready = 1'b1;
-      end else if (mult_pass && pass_type == PASS_A) begin
-        rd_in_ready = can_enter;
-      end else if (mult_pass) begin
-        rd_in_ready  = can_enter && phasor.valid;
-        phasor.ready = can_enter && in.valid;
-      end
-    end
-
-    assign fire  = in.valid && rd_in_ready;
-    assign enter = fire && mult_pass;
+    assign rd_in_ready = store_pass || lane_in_ready[0];
+    assign phasor.ready = lane_phasor_ready[0];
+    assign fire = in.valid && rd_in_ready;
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush || start_q) begin
@@ -164,27 +149,33 @@ module lip_spmul
 
     // Multiply lanes
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      lip_spmul_rd_lane #(
-          .PASS_C_ONLY(lane != 0)
+      lip_spmul_lane #(
+          .WINDOW     (1'b1),
+          .PHASOR_ONLY(lane != 0)
       ) u_lane (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .flush     (flush),
-          .pass_type (pass_type),
-          .room      (room[lane]),
-          .in_valid  (enter),
-          .in_data   (in.data[lane]),
-          .in_last   (in.last),
-          .in_eop    (in.eop),
-          .in_tag    (in.tag),
-          .phasor    (phasor.phasor[lane]),
-          .store_word(store_rdata),
-          .out_valid (lane_valid[lane]),
-          .out_ready (out.ready),
-          .out_data  (lane_data[lane]),
-          .out_last  (lane_last[lane]),
-          .out_eop   (lane_eop[lane]),
-          .out_tag   (lane_tag[lane])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .flush       (flush),
+          .enable      (mult_pass),
+          .use_phasor  (pass_type == PASS_C),
+          .in_valid    (in.valid),
+          .in_ready    (lane_in_ready[lane]),
+          .in_data     (in.data[lane]),
+          .in_last     (in.last),
+          .in_eop      (in.eop),
+          .in_tag      (in.tag),
+          .phasor_valid(phasor.valid),
+          .phasor_ready(lane_phasor_ready[lane]),
+          .phasor      (phasor.phasor[lane]),
+          .phasor_last (phasor.last),
+          .phasor_tag  (phasor.tag),
+          .store_word  (store_rdata),
+          .out_valid   (lane_valid[lane]),
+          .out_ready   (out.ready),
+          .out_data    (lane_data[lane]),
+          .out_last    (lane_last[lane]),
+          .out_eop     (lane_eop[lane]),
+          .out_tag     (lane_tag[lane])
       );
     end
 

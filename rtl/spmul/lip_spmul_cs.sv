@@ -39,7 +39,6 @@ module lip_spmul_cs
   logic start_q;
   logic flush;
   logic active;
-  logic lane_rst_n;
   pass_t pass_type;
   logic table_pass;
   logic multiply_pass;
@@ -90,7 +89,6 @@ module lip_spmul_cs
 
   assign table_pass = active && pass_type == PASS_T;
   assign multiply_pass = active && pass_type == PASS_S2;
-  assign lane_rst_n = rst_n && !flush;
 
   // Pass T writes
   logic table_line;
@@ -112,104 +110,106 @@ module lip_spmul_cs
   logic lane1_in_ready;
   logic [1:0] window_read;
   index_t window_addr[2];
-  fp32_t window_value[2];
+  cplx_t window_word[2];
 
   lip_spmul_lane #(
       .WINDOW(1'b0)
   ) u_lane1 (
-      .clk           (clk),
-      .rst_n         (lane_rst_n),
-      .enable        (multiply_pass),
-      .in_valid      (in_valid),
-      .in_ready      (lane1_in_ready),
-      .in_data       (in_data),
-      .in_last       (in_last),
-      .in_eop        (in_eop),
-      .in_tag        (in_tag),
-      .phasor_valid  (phasor1.valid),
-      .phasor_ready  (phasor1.ready),
-      .phasor        (phasor1.phasor[0]),
-      .phasor_win_idx(phasor1.win_idx[0]),
-      .phasor_last   (phasor1.last),
-      .phasor_tag    (phasor1.tag),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .window_read   (),
-      .window_addr   (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .window_value  (FP_ZERO),
-      .out_valid     (out_valid),
-      .out_ready     (out_ready),
-      .out_data      (out_data),
-      .out_last      (out_last),
-      .out_eop       (out_eop),
-      .out_tag       (out_tag)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .enable      (multiply_pass),
+      .use_phasor  (1'b1),
+      .in_valid    (in_valid),
+      .in_ready    (lane1_in_ready),
+      .in_data     (in_data),
+      .in_last     (in_last),
+      .in_eop      (in_eop),
+      .in_tag      (in_tag),
+      .phasor_valid(phasor1.valid),
+      .phasor_ready(phasor1.ready),
+      .phasor      (phasor1.phasor[0]),
+      .phasor_last (phasor1.last),
+      .phasor_tag  (phasor1.tag),
+      .store_word  ('0),
+      .out_valid   (out_valid),
+      .out_ready   (out_ready),
+      .out_data    (out_data),
+      .out_last    (out_last),
+      .out_eop     (out_eop),
+      .out_tag     (out_tag)
   );
 
   lip_spmul_lane #(
       .WINDOW(1'b1)
   ) u_lane2 (
-      .clk           (clk),
-      .rst_n         (lane_rst_n),
-      .enable        (multiply_pass),
-      .in_valid      (in2.valid),
-      .in_ready      (in2.ready),
-      .in_data       (in2.data[0]),
-      .in_last       (in2.last),
-      .in_eop        (in2.eop),
-      .in_tag        (in2.tag),
-      .phasor_valid  (phasor2.valid),
-      .phasor_ready  (phasor2.ready),
-      .phasor        (phasor2.phasor[0]),
-      .phasor_win_idx(phasor2.win_idx[0]),
-      .phasor_last   (phasor2.last),
-      .phasor_tag    (phasor2.tag),
-      .window_read   (window_read[0]),
-      .window_addr   (window_addr[0]),
-      .window_value  (window_value[0]),
-      .out_valid     (out2.valid),
-      .out_ready     (out2.ready),
-      .out_data      (out2.data[0]),
-      .out_last      (out2.last),
-      .out_eop       (out2.eop),
-      .out_tag       (out2.tag)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .enable      (multiply_pass),
+      .use_phasor  (1'b1),
+      .in_valid    (in2.valid),
+      .in_ready    (in2.ready),
+      .in_data     (in2.data[0]),
+      .in_last     (in2.last),
+      .in_eop      (in2.eop),
+      .in_tag      (in2.tag),
+      .phasor_valid(phasor2.valid),
+      .phasor_ready(phasor2.ready),
+      .phasor      (phasor2.phasor[0]),
+      .phasor_last (phasor2.last),
+      .phasor_tag  (phasor2.tag),
+      .store_word  (window_word[0]),
+      .out_valid   (out2.valid),
+      .out_ready   (out2.ready),
+      .out_data    (out2.data[0]),
+      .out_last    (out2.last),
+      .out_eop     (out2.eop),
+      .out_tag     (out2.tag)
   );
 
   lip_spmul_lane #(
       .WINDOW(1'b1)
   ) u_lane3 (
-      .clk           (clk),
-      .rst_n         (lane_rst_n),
-      .enable        (multiply_pass),
-      .in_valid      (in3.valid),
-      .in_ready      (in3.ready),
-      .in_data       (in3.data[0]),
-      .in_last       (in3.last),
-      .in_eop        (in3.eop),
-      .in_tag        (in3.tag),
-      .phasor_valid  (phasor3.valid),
-      .phasor_ready  (phasor3.ready),
-      .phasor        (phasor3.phasor[0]),
-      .phasor_win_idx(phasor3.win_idx[0]),
-      .phasor_last   (phasor3.last),
-      .phasor_tag    (phasor3.tag),
-      .window_read   (window_read[1]),
-      .window_addr   (window_addr[1]),
-      .window_value  (window_value[1]),
-      .out_valid     (out3.valid),
-      .out_ready     (out3.ready),
-      .out_data      (out3.data[0]),
-      .out_last      (out3.last),
-      .out_eop       (out3.eop),
-      .out_tag       (out3.tag)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .enable      (multiply_pass),
+      .use_phasor  (1'b1),
+      .in_valid    (in3.valid),
+      .in_ready    (in3.ready),
+      .in_data     (in3.data[0]),
+      .in_last     (in3.last),
+      .in_eop      (in3.eop),
+      .in_tag      (in3.tag),
+      .phasor_valid(phasor3.valid),
+      .phasor_ready(phasor3.ready),
+      .phasor      (phasor3.phasor[0]),
+      .phasor_last (phasor3.last),
+      .phasor_tag  (phasor3.tag),
+      .store_word  (window_word[1]),
+      .out_valid   (out3.valid),
+      .out_ready   (out3.ready),
+      .out_data    (out3.data[0]),
+      .out_last    (out3.last),
+      .out_eop     (out3.eop),
+      .out_tag     (out3.tag)
   );
 
   assign in_ready = table_pass || lane1_in_ready;
 
-  // Store halves: range window low, azimuth window high
+  // Store halves: range window low, azimuth window high. The Φ2 and Φ3 lanes
+  // read their half in the cycle a beat enters.
+  assign window_read[0] = in2.valid && in2.ready;
+  assign window_read[1] = in3.valid && in3.ready;
+  assign window_addr[0] = phasor2.win_idx[0];
+  assign window_addr[1] = phasor3.win_idx[0];
+
   for (genvar half = 0; half < 2; half++) begin : g_half
     logic ram_en;
     logic ram_we;
     logic [LOG2_N-1:0] ram_addr;
+    fp32_t window_value;
 
     assign ram_we = table_fire && table_line == 1'(half);
     assign ram_en = ram_we || window_read[half];
@@ -224,8 +224,10 @@ module lip_spmul_cs
         .we   (ram_we),
         .addr (ram_addr),
         .wdata(in_data.re),
-        .rdata(window_value[half])
+        .rdata(window_value)
     );
+
+    assign window_word[half] = '{re: window_value, im: FP_ZERO};
   end
 
 endmodule

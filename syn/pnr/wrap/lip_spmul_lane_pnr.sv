@@ -4,6 +4,7 @@ module lip_spmul_lane_pnr
 (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic enable,
 
     // Samples
@@ -18,13 +19,10 @@ module lip_spmul_lane_pnr
     input logic phasor_valid,
     output logic phasor_ready,
     input cplx_t phasor,
-    input index_t phasor_win_idx,
     input logic phasor_last,
     input tag_t phasor_tag,
 
     // Window store
-    output logic window_read,
-    output index_t window_addr,
     input fp32_t window_value,
 
     // Products
@@ -37,11 +35,14 @@ module lip_spmul_lane_pnr
 );
 
   lip_spmul_lane #(
-      .WINDOW(1'b1)
+      .WINDOW(1'b1),
+      .PHASOR_ONLY(1'b0)
   ) u_lane (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(flush),
       .enable(enable),
+      .use_phasor(1'b1),
       .in_valid(in_valid),
       .in_ready(in_ready),
       .in_data(in_data),
@@ -51,12 +52,9 @@ module lip_spmul_lane_pnr
       .phasor_valid(phasor_valid),
       .phasor_ready(phasor_ready),
       .phasor(phasor),
-      .phasor_win_idx(phasor_win_idx),
       .phasor_last(phasor_last),
       .phasor_tag(phasor_tag),
-      .window_read(window_read),
-      .window_addr(window_addr),
-      .window_value(window_value),
+      .store_word('{re: window_value, im: FP_ZERO}),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data(out_data),

@@ -5,18 +5,25 @@ module lip_spmul_rd_lane_pnr
     input logic clk,
     input logic rst_n,
     input logic flush,
-    input pass_t pass_type,
+    input logic enable,
+    input logic use_phasor,
 
     // Samples
-    output logic room,
     input logic in_valid,
+    output logic in_ready,
     input cplx_t in_data,
     input logic in_last,
     input logic in_eop,
     input tag_t in_tag,
 
-    // Coefficients
+    // Phasors
+    input logic phasor_valid,
+    output logic phasor_ready,
     input cplx_t phasor,
+    input logic phasor_last,
+    input tag_t phasor_tag,
+
+    // Spectrum store
     input cplx_t store_word,
 
     // Products
@@ -28,20 +35,26 @@ module lip_spmul_rd_lane_pnr
     output tag_t out_tag
 );
 
-  lip_spmul_rd_lane #(
-      .PASS_C_ONLY(1'b1)
+  lip_spmul_lane #(
+      .WINDOW(1'b1),
+      .PHASOR_ONLY(1'b1)
   ) u_lane (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .pass_type(pass_type),
-      .room(room),
+      .enable(enable),
+      .use_phasor(use_phasor),
       .in_valid(in_valid),
+      .in_ready(in_ready),
       .in_data(in_data),
       .in_last(in_last),
       .in_eop(in_eop),
       .in_tag(in_tag),
+      .phasor_valid(phasor_valid),
+      .phasor_ready(phasor_ready),
       .phasor(phasor),
+      .phasor_last(phasor_last),
+      .phasor_tag(phasor_tag),
       .store_word(store_word),
       .out_valid(out_valid),
       .out_ready(out_ready),
