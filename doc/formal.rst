@@ -648,7 +648,9 @@ step 39 and a read and a write in one cycle at step 48.
 ``lip_out_power_chk`` holds the same properties as concurrent assertions
 (``a_write_lands``, ``a_read_after_write``), together with the spacing rule
 itself (``a_launch_spacing``), so every power pass in ``make test-out`` and
-the top-level tests checks the assumption that the proof relies on.
+the top-level tests checks the assumption that the proof relies on. The
+launch lines of both, for the writes in flight and for the spacing window,
+are instances of one module, ``lip_out_power_line_chk``.
 
 The spacing rule is not proved on ``lip_out``. We ran it as an assertion on a
 harness of the whole unit at N_r = N_p = 16 (``LOG2_N`` = 6, the smallest

@@ -8,4 +8,5 @@ rtl/out/lip_out_wr.sv
 rtl/out/lip_out.sv
 rtl/out/lip_out_chk.sv
 rtl/out/lip_out_wr_chk.sv
+rtl/out/lip_out_power_line_chk.sv
 rtl/out/lip_out_power_chk.sv

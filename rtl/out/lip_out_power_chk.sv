@@ -32,46 +32,49 @@ module lip_out_power_chk
 );
 
   // Accumulator writes in flight. A launch that carries reads its word at
-  // the azimuth stage and writes it DELAY cycles later, and a flush drops
-  // every launch in between.
-  localparam int DELAY = RAM_RD_LAT + 2 * FP_ADD_LAT;
-
-  logic [DELAY-1:0] flight_valid;
-  logic [DELAY-1:0][LOG2_N-1:0] flight_group;
+  // the azimuth stage and writes it as it leaves the line.
   logic in_flight;
+  logic land_valid;
+  logic [LOG2_N-1:0] land_group;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) flight_valid <= '0;
-    else flight_valid <= {flight_valid[DELAY-2:0], launch_valid && launch_carry};
-    flight_group <= {flight_group[DELAY-2:0], launch_group};
-  end
-
-  always_comb begin
-    in_flight = 1'b0;
-    for (int i = 0; i < DELAY; i++) begin
-      if (flight_valid[i] && flight_group[i] == ram_raddr) in_flight = 1'b1;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  lip_out_power_line_chk #(
+      .LOG2_N(LOG2_N)
+  ) u_flight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .push(launch_valid && launch_carry),
+      .push_group(launch_group),
+      .probe_group(ram_raddr),
+      .hit(in_flight),
+      .occupied(),
+      .oldest_valid(land_valid),
+      .oldest_group(land_group)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // A group enters the power path again only after the write of its
   // previous launch has landed, which is what keeps the reads below clear of
   // the writes
-  logic [DELAY-1:0] recent_valid;
-  logic [DELAY-1:0][LOG2_N-1:0] recent_group;
   logic repeated;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) recent_valid <= '0;
-    else recent_valid <= {recent_valid[DELAY-2:0], in_valid && in_launch};
-    recent_group <= {recent_group[DELAY-2:0], in_group};
-  end
-
-  always_comb begin
-    repeated = 1'b0;
-    for (int i = 0; i < DELAY; i++) begin
-      if (recent_valid[i] && recent_group[i] == in_group) repeated = 1'b1;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  lip_out_power_line_chk #(
+      .LOG2_N(LOG2_N)
+  ) u_recent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .push(in_valid && in_launch),
+      .push_group(in_group),
+      .probe_group(in_group),
+      .hit(repeated),
+      .occupied(),
+      .oldest_valid(),
+      .oldest_group()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   a_launch_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_launch && !flush |-> !repeated);
@@ -82,7 +85,7 @@ module lip_out_power_chk
 
   a_write_lands :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_we == flight_valid[DELAY-1] && (!ram_we || ram_waddr == flight_group[DELAY-1]));
+      ram_we == land_valid && (!ram_we || ram_waddr == land_group));
 
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) ram_re |-> !in_flight);

@@ -14,7 +14,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top power_formal lip_pkg.sv lip_ram_pkg.sv lip_ram_1r1w.sv lip_fp_add.sv lip_fp_mul.sv lip_delay.sv lip_out_valid_delay.sv lip_out_u16.sv lip_out_power_lane.sv lip_out_power_range.sv lip_out_power.sv power_formal.sv
+read_slang -D SYNTHESIS --top power_formal lip_pkg.sv lip_ram_pkg.sv lip_ram_1r1w.sv lip_fp_add.sv lip_fp_mul.sv lip_delay.sv lip_out_valid_delay.sv lip_out_u16.sv lip_out_power_lane.sv lip_out_power_range.sv lip_out_power.sv lip_out_power_line_chk.sv power_formal.sv
 prep -top power_formal
 memory_map
 zinit -all
@@ -34,4 +34,5 @@ stat
 ../../../rtl/out/lip_out_power_lane.sv
 ../../../rtl/out/lip_out_power_range.sv
 ../../../rtl/out/lip_out_power.sv
+../../../rtl/out/lip_out_power_line_chk.sv
 power_formal.sv

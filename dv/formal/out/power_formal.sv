@@ -77,22 +77,23 @@ module power_formal
   // Launch spacing. lip_out never launches a group into the power path
   // again within WINDOW cycles of its last launch. A flush drops every launch
   // still in the path, so the window starts again after one.
-  logic [WINDOW-1:0] recent_valid;
-  logic [WINDOW-1:0][LOG2_N-1:0] recent_group;
   logic repeated;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || any_flush) recent_valid <= '0;
-    else recent_valid <= {recent_valid[WINDOW-2:0], any_valid && any_launch};
-    recent_group <= {recent_group[WINDOW-2:0], any_group};
-  end
-
-  always_comb begin
-    repeated = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (recent_valid[i] && recent_group[i] == any_group) repeated = 1'b1;
-    end
-  end
+  lip_out_power_line_chk #(
+      .LOG2_N(LOG2_N),
+      .DEPTH (WINDOW)
+  ) u_recent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(any_flush),
+      .push(any_valid && any_launch),
+      .push_group(any_group),
+      .probe_group(any_group),
+      .hit(repeated),
+      .occupied(),
+      .oldest_valid(),
+      .oldest_group()
+  );
 
   always_comb begin
     if (rst_n && !any_flush && any_valid && any_launch) assume (!repeated);
@@ -122,37 +123,38 @@ module out_power_watch
     input logic [LOG2_N-1:0] ram_raddr
 );
 
-  logic [DELAY-1:0] flight_valid;
-  logic [DELAY-1:0][LOG2_N-1:0] flight_group;
   logic in_flight;
+  logic flight_busy;
+  logic land_valid;
+  logic [LOG2_N-1:0] land_group;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      flight_valid <= '0;
-    end else begin
-      flight_valid <= {flight_valid[DELAY-2:0], launch_valid && launch_carry};
-    end
-    flight_group <= {flight_group[DELAY-2:0], launch_group};
-  end
-
-  always_comb begin
-    in_flight = 1'b0;
-    for (int i = 0; i < DELAY; i++) begin
-      if (flight_valid[i] && flight_group[i] == ram_raddr) in_flight = 1'b1;
-    end
-  end
+  lip_out_power_line_chk #(
+      .LOG2_N(LOG2_N),
+      .DEPTH (DELAY)
+  ) u_flight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .push(launch_valid && launch_carry),
+      .push_group(launch_group),
+      .probe_group(ram_raddr),
+      .hit(in_flight),
+      .occupied(flight_busy),
+      .oldest_valid(land_valid),
+      .oldest_group(land_group)
+  );
 
   always_comb begin
     if (rst_n) begin
       // Each write lands exactly DELAY cycles after its launch
-      assert (ram_we == flight_valid[DELAY-1]);
-      if (ram_we) assert (ram_waddr == flight_group[DELAY-1]);
+      assert (ram_we == land_valid);
+      if (ram_we) assert (ram_waddr == land_group);
 
       // No read of a word whose write is still on its way, or lands now
       if (ram_re) assert (!in_flight);
 
       cover (ram_re && ram_we);
-      cover (ram_re && flight_valid != '0);
+      cover (ram_re && flight_busy);
     end
   end
 
