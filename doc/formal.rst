@@ -463,8 +463,9 @@ records, ``load_after_submit_copy``, ``load_after_update_copy``,
 ``bank_rows_in_order`` and ``start_after_load`` for the interlock, and
 ``next_pass_within_bound`` and ``load_wait_bounded`` for the pass start.
 The pass gap of the proof and of ``next_pass_within_bound`` comes from one
-counter, ``lip_seq_gap_chk``, which both instantiate. Only the oldest job is
-found differently. The proof takes it from the queue order in ``lip_seq``,
+counter, ``lip_seq_gap_chk``, which both instantiate, and the order of passes
+that both expect comes from one package, ``lip_seq_program_chk``. Only the
+oldest job is found differently. The proof takes it from the queue order in ``lip_seq``,
 and the checker from its own job model. Beyond the proofs, ``lip_seq_chk``
 keeps its own copy of every row written to the slot RAM and compares the
 active bank with the slot's rows at every pass start

@@ -2,6 +2,7 @@
 // Sequencer invariants, bound into lip_seq
 module lip_seq_chk
   import lip_pkg::*;
+  import lip_seq_program_chk::*;
 #(
     parameter int BUILD = BUILD_RD,
     parameter int SUBMIT_ROWS = PRM_ROWS,
@@ -70,8 +71,7 @@ module lip_seq_chk
     input logic [QUEUE_DEPTH-1:0] pend_valid
 );
 
-  localparam pass_t FIRST_PASS = (BUILD == BUILD_CS) ? PASS_T : PASS_R;
-  localparam pass_t LAST_PASS = (BUILD == BUILD_CS) ? PASS_S3 : PASS_D;
+  localparam pass_t LAST_PASS = program_last(BUILD);
   localparam int GAP_BOUND = 4;
 
   // Slot timing of the interface specification, in cycles
@@ -81,21 +81,6 @@ module lip_seq_chk
   localparam int LOAD_SPACING = LOAD_ROWS + 1;
   localparam int LOAD_WAIT_MAX = 47;
   localparam int COPY_BUSY_MAX = 73;
-
-  function automatic pass_t program_next(pass_t current);
-    unique case (current)
-      PASS_NONE: return FIRST_PASS;
-      PASS_R:  return PASS_A;
-      PASS_A:  return PASS_W;
-      PASS_W:  return PASS_B;
-      PASS_B:  return PASS_C;
-      PASS_C:  return PASS_D;
-      PASS_T:  return PASS_S1;
-      PASS_S1: return PASS_S2;
-      PASS_S2: return PASS_S3;
-      default: return PASS_NONE;
-    endcase
-  endfunction
 
   logic seen_idle;
   logic [4:0] jobs;
@@ -278,7 +263,7 @@ module lip_seq_chk
     // Pass starts in program order and in submission order
     if (start) begin
       start_ok = model_d[ctl_slot].live && prm.tag == model_d[ctl_slot].tag &&
-          ctl_pass == program_next(model_d[ctl_slot].last_pass) &&
+          ctl_pass == program_next(model_d[ctl_slot].last_pass, BUILD) &&
           !model_d[ctl_slot].abort_seen && !model_d[ctl_slot].stopped;
       if (!model_d[ctl_slot].started) begin
         for (int j = 0; j < QUEUE_DEPTH; j++) begin

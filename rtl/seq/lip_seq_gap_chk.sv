@@ -1,6 +1,7 @@
 // Pass-gap counter of the sequencer checker and the sequencer proof
 module lip_seq_gap_chk
   import lip_pkg::*;
+  import lip_seq_program_chk::*;
 #(
     parameter int BUILD = BUILD_RD
 ) (
@@ -25,7 +26,7 @@ module lip_seq_gap_chk
     output logic [3:0] gap
 );
 
-  localparam pass_t FIRST_PASS = (BUILD == BUILD_CS) ? PASS_T : PASS_R;
+  localparam pass_t FIRST_PASS = program_first(BUILD);
 
   // The gap counts cycles in which a job waits, every unit is idle, no load
   // is asked for or runs, and nothing holds the sequencer: no step request,

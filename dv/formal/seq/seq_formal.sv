@@ -1,6 +1,7 @@
 // Formal harness for lip_seq: job queue, records, pass order, slot copies and loads
 module seq_formal
   import lip_pkg::*;
+  import lip_seq_program_chk::*;
 #(
     parameter int BUILD = BUILD_RD,
     // Cycles from the end of a pass to the next load request
@@ -48,24 +49,8 @@ module seq_formal
 );
 
   localparam job_mode_t BUILD_MODE = (BUILD == BUILD_CS) ? MODE_CS : MODE_RD;
-  localparam pass_t FIRST_PASS = (BUILD == BUILD_CS) ? PASS_T : PASS_R;
-  localparam pass_t LAST_PASS = (BUILD == BUILD_CS) ? PASS_S3 : PASS_D;
+  localparam pass_t LAST_PASS = program_last(BUILD);
   localparam pass_t RAW_PASS = (BUILD == BUILD_CS) ? PASS_S1 : PASS_A;
-
-  function automatic pass_t program_next(pass_t current);
-    unique case (current)
-      PASS_NONE: return FIRST_PASS;
-      PASS_R:  return PASS_A;
-      PASS_A:  return PASS_W;
-      PASS_W:  return PASS_B;
-      PASS_B:  return PASS_C;
-      PASS_C:  return PASS_D;
-      PASS_T:  return PASS_S1;
-      PASS_S1: return PASS_S2;
-      PASS_S2: return PASS_S3;
-      default: return PASS_NONE;
-    endcase
-  endfunction
 
   // Reset in the first cycle only
   logic [1:0] age = '0;
@@ -401,7 +386,7 @@ module seq_formal
           // covers them).
           if (started[w]) begin
             assert (now[w].live);
-            assert (pass.ctl.pass == program_next(watch[w].last_pass));
+            assert (pass.ctl.pass == program_next(watch[w].last_pass, BUILD));
             assert (!watch[w].abort_seen && !watch[w].stopped);
           end
 
