@@ -1,4 +1,4 @@
-/* DPI access to the model's binary32 operators for the common unit tests */
+/* DPI access to the model's binary32 operators for the unit tests */
 #include <stdint.h>
 
 #include "lip_fp.h"

@@ -9,11 +9,11 @@ module tb_spmul #(
   localparam int LOG2_N = 12;
   localparam int N = 1 << LOG2_N;
 
-  import "DPI-C" function int unsigned spmul_fp_mul(
+  import "DPI-C" function int unsigned common_fp_mul(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function void spmul_cmul(
+  import "DPI-C" function void common_cmul(
     input  int unsigned x_re,
     input  int unsigned x_im,
     input  int unsigned w_re,
@@ -98,7 +98,7 @@ module tb_spmul #(
     int unsigned y_re;
     int unsigned y_im;
     cplx_t y;
-    spmul_cmul(x.re, x.im, w.re, w.im, y_re, y_im);
+    common_cmul(x.re, x.im, w.re, w.im, y_re, y_im);
     y.re = y_re;
     y.im = y_im;
     return y;
@@ -324,8 +324,8 @@ module tb_spmul #(
             cplx_t q;
             x[lane] = random_cplx();
             p[lane] = random_cplx();
-            q.re = spmul_fp_mul(store_model[bin_index[bin]].re, p[lane].re);
-            q.im = spmul_fp_mul(store_model[bin_index[bin]].re, p[lane].im);
+            q.re = common_fp_mul(store_model[bin_index[bin]].re, p[lane].re);
+            q.im = common_fp_mul(store_model[bin_index[bin]].re, p[lane].im);
             want.data[lane] = model_cmul(x[lane], q);
           end
           want.two_lanes = 1'b1;

@@ -144,8 +144,8 @@
 
   function automatic cplx_t model_scaled(fp32_t w, cplx_t p);
     cplx_t q;
-    q.re = spmul_fp_mul(p.re, w);
-    q.im = spmul_fp_mul(p.im, w);
+    q.re = common_fp_mul(p.re, w);
+    q.im = common_fp_mul(p.im, w);
     return q;
   endfunction
 

@@ -3,7 +3,7 @@ SPMUL_BUILD := $(BUILD_DIR)/unit-spmul
 SPMUL_CS_BUILD := $(BUILD_DIR)/unit-spmul-cs
 SPMUL_SOURCES := rtl/lip_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_phasor_if.sv \
 	rtl/if/lip_pass_if.sv -f rtl/common/files.f -f rtl/spmul/files.f \
-	dv/unit/spmul/tb_spmul.sv dv/unit/spmul/spmul_dpi.c dv/model/lip_fp.c
+	dv/unit/spmul/tb_spmul.sv dv/unit/common/fp_dpi.c dv/model/lip_fp.c
 SPMUL_DEPS := $(UNIT_DEPS) $(wildcard dv/unit/spmul/*)
 
 .PHONY: build-spmul test-spmul build-spmul-rd build-spmul-cs test-spmul-rd test-spmul-cs
