@@ -7,88 +7,36 @@
 #include "svdpi.h"
 #include "tb_top.h"
 
-#define PAGE_BITS 16
-#define PAGE_BYTES (1u << PAGE_BITS)
-#define LEVEL_BITS 12
-#define LEVEL_SIZE (1u << LEVEL_BITS)
-#define ADDRESS_MASK ((1ull << 40) - 1)
+static struct lip_sparse_memory *store;
+static struct lip_memory port;
 
-static uint8_t **directory[LEVEL_SIZE];
-
-static uint8_t *page_of(uint64_t address, int create)
+static const struct lip_memory *store_port(void)
 {
-    uint64_t page = (address & ADDRESS_MASK) >> PAGE_BITS;
-    unsigned upper = (unsigned)(page >> LEVEL_BITS);
-    unsigned lower = (unsigned)(page & (LEVEL_SIZE - 1));
-
-    if (!directory[upper]) {
-        if (!create)
-            return NULL;
-        directory[upper] = calloc(LEVEL_SIZE, sizeof(uint8_t *));
+    if (!store) {
+        store = lip_sparse_memory_new();
+        port = lip_sparse_memory_port(store);
     }
-    if (!directory[upper][lower] && create)
-        directory[upper][lower] = calloc(PAGE_BYTES, 1);
-    return directory[upper][lower];
+    return &port;
 }
 
 void tb_mem_read_bytes(uint64_t address, void *data, size_t bytes)
 {
-    uint8_t *out = data;
+    const struct lip_memory *memory = store_port();
 
-    while (bytes > 0) {
-        size_t offset = (size_t)(address & (PAGE_BYTES - 1));
-        size_t chunk = PAGE_BYTES - offset;
-        uint8_t *page = page_of(address, 0);
-
-        if (chunk > bytes)
-            chunk = bytes;
-        if (page)
-            memcpy(out, page + offset, chunk);
-        else
-            memset(out, 0, chunk);
-        out += chunk;
-        address += chunk;
-        bytes -= chunk;
-    }
+    memory->read(memory->context, address, data, bytes);
 }
 
 void tb_mem_write_bytes(uint64_t address, const void *data, size_t bytes)
 {
-    const uint8_t *in = data;
+    const struct lip_memory *memory = store_port();
 
-    while (bytes > 0) {
-        size_t offset = (size_t)(address & (PAGE_BYTES - 1));
-        size_t chunk = PAGE_BYTES - offset;
-
-        if (chunk > bytes)
-            chunk = bytes;
-        memcpy(page_of(address, 1) + offset, in, chunk);
-        in += chunk;
-        address += chunk;
-        bytes -= chunk;
-    }
+    memory->write(memory->context, address, data, bytes);
 }
 
 /* Port for the reference model */
-static void port_read(void *context, uint64_t address, void *data,
-                      size_t bytes)
-{
-    (void)context;
-    tb_mem_read_bytes(address, data, bytes);
-}
-
-static void port_write(void *context, uint64_t address, const void *data,
-                       size_t bytes)
-{
-    (void)context;
-    tb_mem_write_bytes(address, data, bytes);
-}
-
-static const struct lip_memory port = {NULL, port_read, port_write};
-
 const struct lip_memory *tb_mem_port(void)
 {
-    return &port;
+    return store_port();
 }
 
 /* DPI: beats and words */
@@ -105,16 +53,16 @@ void tb_mem_read_beat(long long address, svBitVecVal *data)
 void tb_mem_write_beat(long long address, const svBitVecVal *data,
                        const svBitVecVal *strobe)
 {
-    uint8_t *page = page_of((uint64_t)address, 1);
-    size_t offset = (size_t)((uint64_t)address & (PAGE_BYTES - 1));
+    uint8_t bytes[32];
     uint32_t mask = strobe[0];
     int i;
 
-    /* Beats are 32-byte aligned, so one never straddles a page */
+    tb_mem_read_bytes((uint64_t)address, bytes, sizeof bytes);
     for (i = 0; i < 32; i++) {
         if (mask & (1u << i))
-            page[offset + i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+            bytes[i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
     }
+    tb_mem_write_bytes((uint64_t)address, bytes, sizeof bytes);
 }
 
 int tb_mem_read32(long long address)
@@ -141,18 +89,12 @@ void tb_mem_fill(long long address, long long bytes, int value)
         tb_mem_write_bytes((uint64_t)(address + i), &word, sizeof word);
 }
 
+/* The port stays valid, so a new store replaces the old one at once */
 void tb_mem_clear(void)
 {
-    unsigned upper, lower;
-
-    for (upper = 0; upper < LEVEL_SIZE; upper++) {
-        if (!directory[upper])
-            continue;
-        for (lower = 0; lower < LEVEL_SIZE; lower++)
-            free(directory[upper][lower]);
-        free(directory[upper]);
-        directory[upper] = NULL;
-    }
+    lip_sparse_memory_free(store);
+    store = NULL;
+    store_port();
 }
 
 /*
