@@ -463,8 +463,9 @@ records, ``load_after_submit_copy``, ``load_after_update_copy``,
 ``bank_rows_in_order`` and ``start_after_load`` for the interlock, and
 ``next_pass_within_bound`` and ``load_wait_bounded`` for the pass start.
 The pass gap of the proof and of ``next_pass_within_bound`` comes from one
-counter, ``lip_seq_gap_chk``, which both instantiate. Only the oldest job is
-found differently. The proof takes it from the queue order in ``lip_seq``,
+counter, ``lip_seq_gap_chk``, which both instantiate, and the order of passes
+that both expect comes from one package, ``lip_seq_program_chk``. Only the
+oldest job is found differently. The proof takes it from the queue order in ``lip_seq``,
 and the checker from its own job model. Beyond the proofs, ``lip_seq_chk``
 keeps its own copy of every row written to the slot RAM and compares the
 active bank with the slot's rows at every pass start
@@ -648,7 +649,9 @@ step 39 and a read and a write in one cycle at step 48.
 ``lip_out_power_chk`` holds the same properties as concurrent assertions
 (``a_write_lands``, ``a_read_after_write``), together with the spacing rule
 itself (``a_launch_spacing``), so every power pass in ``make test-out`` and
-the top-level tests checks the assumption that the proof relies on.
+the top-level tests checks the assumption that the proof relies on. The
+launch lines of both, for the writes in flight and for the spacing window,
+are instances of one module, ``lip_out_power_line_chk``.
 
 The spacing rule is not proved on ``lip_out``. We ran it as an assertion on a
 harness of the whole unit at N_r = N_p = 16 (``LOG2_N`` = 6, the smallest
