@@ -1,6 +1,10 @@
 # Slack of a finished layout with its ports timed under other constraints
+# One mode per run (PORTS_MODE). OpenSTA 3.1 crashes when port delays with a
+# reference pin are removed, so every mode but written loads the layout's
+# constraints without their port delays (PORTS_SDC) and sets its own.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+set mode $::env(PORTS_MODE)
+load_design 6_final.odb $::env(PORTS_SDC)
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
@@ -57,39 +61,29 @@ proc report_mode {unit mode} {
   }
 }
 
-proc clear_ports {inputs outputs} {
-  foreach clock [get_clocks *] {
-    unset_input_delay -clock $clock $inputs
-    unset_output_delay -clock $clock $outputs
-  }
-}
-
 proc from_pins {inputs outputs period input_pin output_pin} {
-  clear_ports $inputs $outputs
   set_input_delay -max [expr {0.30 * $period}] -clock clk -reference_pin [get_pins $input_pin] $inputs
   set_input_delay -min 40 -clock clk -reference_pin [get_pins $input_pin] $inputs
   set_output_delay -max [expr {0.30 * $period}] -clock clk -reference_pin [get_pins $output_pin] $outputs
   set_output_delay -min 0 -clock clk -reference_pin [get_pins $output_pin] $outputs
 }
 
-# Constraints as the layout was made, then a virtual clock 215 ps late at
-# both corners, then the clock pins of one flop or of the earliest and the
-# latest flop
-report_mode $unit written
-
-clear_ports $inputs $outputs
-if {[llength [get_clocks -quiet vclk]] == 0} {
-  create_clock -name vclk -period $period
+# Constraints as the layout was made, a virtual clock 215 ps late at both
+# corners, the clock pin of the first flop, or the earliest flop's for inputs
+# and the latest flop's for outputs
+switch $mode {
+  written {}
+  vclk {
+    create_clock -name vclk -period $period
+    set_clock_latency -source 215 [get_clocks vclk]
+    set_clock_uncertainty -setup 50 [get_clocks vclk]
+    set_input_delay -max [expr {0.30 * $period}] -clock vclk $inputs
+    set_input_delay -min 40 -clock vclk $inputs
+    set_output_delay -max [expr {0.30 * $period}] -clock vclk $outputs
+    set_output_delay -min 0 -clock vclk $outputs
+  }
+  first { from_pins $inputs $outputs $period $first $first }
+  split { from_pins $inputs $outputs $period $earliest $latest }
+  default { error "unknown PORTS_MODE $mode" }
 }
-set_clock_latency -source 215 [get_clocks vclk]
-set_clock_uncertainty -setup 50 [get_clocks vclk]
-set_input_delay -max [expr {0.30 * $period}] -clock vclk $inputs
-set_input_delay -min 40 -clock vclk $inputs
-set_output_delay -max [expr {0.30 * $period}] -clock vclk $outputs
-set_output_delay -min 0 -clock vclk $outputs
-report_mode $unit vclk
-
-from_pins $inputs $outputs $period $first $first
-report_mode $unit first
-from_pins $inputs $outputs $period $earliest $latest
-report_mode $unit split
+report_mode $unit $mode

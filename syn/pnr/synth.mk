@@ -26,10 +26,19 @@ pnr-clean:
 
 # A finished layout timed again with its ports under the layout's own
 # constraints, a virtual clock 215 ps late, and flop clock pins
+PNR_RESULTS = $(PNR_DIR)/results/asap7/lip_$(PNR_UNIT)/base
+PNR_PORT_MODES = written vclk first split
+
 pnr-ports:
-	@$(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/syn/pnr/ports.tcl RUN_LOG_NAME_STEM=8_ports > /dev/null 2>&1 \
-		|| { echo "pnr-ports $(PNR_UNIT): timing script failed, see $(PNR_DIR)/logs"; exit 1; }
-	@grep "^ports " $(PNR_DIR)/logs/asap7/lip_$(PNR_UNIT)/base/8_ports.log
+	@grep -v -E '^set_(input|output)_delay ' $(PNR_RESULTS)/6_final.sdc > $(PNR_RESULTS)/8_ports_base.sdc
+	@for mode in $(PNR_PORT_MODES); do \
+		sdc=8_ports_base.sdc; [ $$mode = written ] && sdc=6_final.sdc; \
+		PORTS_MODE=$$mode PORTS_SDC=$$sdc $(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/syn/pnr/ports.tcl \
+			RUN_LOG_NAME_STEM=8_ports_$$mode > /dev/null 2>&1 \
+			|| { echo "pnr-ports $(PNR_UNIT): timing script failed in mode $$mode, see $(PNR_DIR)/logs"; exit 1; }; \
+		grep "^ports " $(PNR_DIR)/logs/asap7/lip_$(PNR_UNIT)/base/8_ports_$$mode.log \
+			| { [ $$mode = written ] && cat || grep -v " flop "; }; \
+	done
 
 # The flow's synthesis step alone, for the cell count of a unit or part
 pnr-synth:
