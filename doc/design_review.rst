@@ -7,8 +7,8 @@ plan found three more cases (R1 to R3). The later change that keeps the
 queue's parameter sets in a RAM and stops the loss of completion records was
 reviewed in the same way, which gave DR14 to DR18. Each row gives the
 failing case, its severity, the fix now in the specification, and the test
-or run that covers it. Test names are make targets. A row whose test is
-not built yet says so.
+or run that covers it. Test names are make targets, and every test and
+proof named below runs in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +37,9 @@ not built yet says so.
      - ``rst_n`` is asserted with the interconnect's reset. A block-only
        reset is preceded by QUIESCE, which sends owed W beats, collects R and
        B, and reports idle.
-     - ``test-axi``, ``test-top-reset``, ``test-top-cs_reset`` (both resets
+     - ``test-axi``, ``test-top-reset`` (block and memory reset together in
+       pass B with reads in flight, then QUIESCE and a block reset in pass
+       B, each followed by a clean job), ``test-top-cs_reset`` (both resets
        during CS passes S1 and S2 with ingest in mid-group)
    * - DR3
      - Two jobs of one channel on the same segment with a job of the other
@@ -47,7 +49,10 @@ not built yet says so.
      - The release point is the smallest pending P0, else a floor that
        moves with completed raw passes and with firmware writes. SUBMIT
        rejects a released P0.
-     - ``test-seq``, ``test-top-queue``
+     - ``test-seq`` (release points with interleaved jobs on one segment,
+       then abort and recovery), ``test-top-queue`` (two channel 0 jobs on
+       one segment with a channel 1 job between, ingest running on past the
+       segment, both ending clean with equal images)
    * - DR4
      - A write error, an overflow drop or a resynchronization leaves a slot
        with an old pulse that a later job reads as clean data.
@@ -108,9 +113,11 @@ not built yet says so.
      - CS ingest gathers four pulses and writes each block as one beat.
      - ``test-ingest`` (CS build: both channels at one sample per cycle with
        W ready 40 % of cycles, no beat lost and at least 0.99 beats per
-       cycle taken), ``test-top-cs_ingest`` (both channels at one sample per
-       cycle with W backpressure, rings compared byte for byte) and
-       ``test-top-cs_point2k`` (S1 at 0.502 cycles per pixel)
+       cycle taken) and ``test-top-cs_ingest`` (channel 1 at one sample per
+       cycle and channel 0 with a few stalls, under random W backpressure,
+       rings compared byte for byte). No test measures the S1 rate while
+       both digitizers stream. ``test-top-cs_point2k`` times S1 on a
+       preloaded ring with ingest idle.
    * - DR10
      - A window table loaded before the centroid is known stays centred on
        the old estimate after UPDATE.
@@ -137,16 +144,18 @@ not built yet says so.
      - major
      - Memory lives in C behind the SystemVerilog timing model, scenes are
        preloaded, and simulation speed is reported.
-     - ``test-top-chain``, ``test-top-rate`` (speed printed), and the CI
-       time in the README, which does not yet show the suite within its
-       limit on two cores
+     - every top-level test prints its cycles per second, and the README
+       gives the speed of the 2,048 by 2,048 runs and the CI time. The long
+       runs stay well below 100,000 cycles per second, so the suite fits
+       its time only because they run in parallel.
    * - DR13
      - A job for a segment still being collected reads slots that ingest
        has not written yet.
      - major
      - A raw pass starts only when ingest has finished every pulse of the
        segment.
-     - ``test-seq``, ``test-top-queue``
+     - ``test-seq``, ``test-top-queue`` (three jobs submitted before their
+       segments arrive, no ring read until the segment is collected)
    * - R1
      - With a centroid of 1,900 Hz (V = 7,500 m/s, lambda = 0.03 m,
        R0 = 700 km, PRF = 4,000 Hz, N_p = 8,192, L_sa = 2,240), targets focus
@@ -179,7 +188,9 @@ not built yet says so.
      - N_r is a per-channel ingest setting that can change only while the
        channel is disabled and has no queued or active job. A job whose N_r
        differs is rejected with NR_MISMATCH.
-     - ``test-csr``, ``test-seq``
+     - ``test-csr``, ``test-seq``, ``test-top-queue`` (NR_MISMATCH),
+       ``test-top-sizes`` (a ``CH0_CFG`` write refused with CFG_REJECT while
+       a job is queued, then NR_MISMATCH for a job of the old N_r)
    * - DR14
      - With eight jobs queued, a SUBMIT takes the slot of the job that ends
        in the same cycle while ABORT of both channels ends the others, so nine
@@ -241,9 +252,9 @@ not built yet says so.
      - minor
      - The cut-off is the cycle a load is granted. The specification states
        it and the model follows it.
-     - ``test-top-update_grant`` (UPDATE one cycle before, at and one
-       cycle after the load grant of pass D), ``test-seq`` in both builds
-       (also G + 1, G + 28 and G + 29), and the ``seq_interlock`` proof of
-       ``make formal``. ``test-top-cs_update_grant`` does not reach the
-       grant cycle of S3 and is a known issue, so the CS build relies on
-       ``test-seq`` here
+     - ``test-top-update_grant`` and ``test-top-cs_update_grant`` (UPDATE
+       one cycle before, at and one cycle after the load grant of pass D or
+       S3), ``test-seq`` in both builds (also G + 1, G + 28 and G + 29), and
+       the ``seq_interlock`` proof of ``make formal``. The tries that aim
+       at the grant cycle run the pass before it on memory timing restarted
+       from one seed, which the README lists as a known issue.

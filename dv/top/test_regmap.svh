@@ -159,7 +159,8 @@ function void regmap_fields(ref tb_map_field_t fields[$]);
       '{"JOB_SIZE.LOG2_NP", 4, 4},
       '{"JOB_CHIRP_LEN.N_C", 0, 15},
       '{"JOB_APERTURE.L_SA", 0, 15},
-      '{"JOB_AZ_START.AZ_START", 0, 14}
+      '{"JOB_AZ_START.AZ_START", 0, 14},
+      '{"JOB_BASE_HI.ADDRESS", 0, 8}
   };
   foreach (irq_names[i]) fields.push_back('{{"IRQ_STATUS.", irq_names[i]}, irq_bits[i], 1});
 endfunction
