@@ -514,80 +514,6 @@ tag, ``last`` on the final beat of the group and ``eop`` on the final beat of
 the pass. ``shift_sat`` on ``lip_evt_if`` pulses once for every line in which
 the shift of some cell exceeds 64 cells.
 
-Detected power
---------------
-
-The power formats of the output pass turn the trimmed SLC image into
-detected power summed over looks. With N_v = N_r - N_c valid range cells and
-N_k = N_p - L_sa kept azimuth samples, x(r, j) is the complex sample of range
-cell r at trimmed azimuth index j, which is the SLC value that the SLC format
-would write at that place (IFFT output sample (j + AZ_START) mod N_p). L_r and
-L_a are the looks in range and azimuth, 1 to 8 each. The image has
-
-.. code-block:: text
-
-   M_r = floor(N_v / L_r)      rows (range)
-   M_a = floor(N_k / L_a)      pixels per row (azimuth)
-
-and output pixel (R, J) sums the cells r = L_r R .. L_r R + L_r - 1 and the
-samples j = L_a J .. L_a J + L_a - 1. The remainder, cells from L_r M_r on and
-samples from L_a M_a on, is dropped. It is not summed and not written.
-
-Every operation below is a binary32 add or multiply as defined under Binary32
-operators, so subnormals are flushed and every result is rounded to nearest
-even. The order is fixed, and a sum taken in another order can differ in the
-last bit.
-
-.. code-block:: text
-
-   p(r, j) = (re * re) + (im * im)          both products rounded, then the sum
-
-   a(r, J) = p(r, L_a J)                    azimuth looks, in increasing j
-   for i = 1 .. L_a - 1:
-       a(r, J) = a(r, J) + p(r, L_a J + i)
-
-   P(R, J) = a(L_r R, J)                    range looks, in increasing r
-   for i = 1 .. L_r - 1:
-       P(R, J) = P(R, J) + a(L_r R + i, J)
-
-   v(R, J) = P(R, J) * SCALE                one rounded multiply per pixel
-
-SCALE is the binary32 word ``JOB_OUT_SCALE``, read like any operand, so a
-subnormal scale acts as zero. It applies to both power formats. With
-SCALE = 1.0 the binary32 format holds the plain sum, and firmware that wants
-the mean over the looks writes 1/(L_r L_a) there. With one look per axis no
-add is made and v = p * SCALE. There is no divide anywhere in the path.
-
-Power binary32 (FORMAT 1) writes v as it is. Power uint16 (FORMAT 2) converts
-v to an unsigned 16-bit integer:
-
-* v is rounded to an integer n, to nearest with ties to even. A negative v
-  that rounds to zero gives 0.
-* n above 65,535, +infinity and a NaN give 65,535. n below 0 and -infinity
-  give 0.
-* Each value replaced by a bound is saturated, and it sets the job's sticky
-  ``DONE_STATUS.OUT_SAT``.
-
-So 20.5 gives 20, 21.5 gives 22, 65,535.49 gives 65,535, and 65,535.5 rounds
-to 65,536 and saturates to 65,535. A negative v can only come from a
-negative SCALE.
-
-Non-finite values follow the operator rules. A NaN part of x makes p the
-quiet NaN 0x7FC00000, and every sum with it stays that NaN. An infinite part
-gives p = +infinity, and the pixel is then infinite with the sign of SCALE,
-unless a NaN joins its sum or SCALE is zero (both give the quiet NaN). A sum
-that overflows gives +infinity. The binary32 format writes
-these values as they are, and neither it nor the SLC format ever sets
-OUT_SAT. ``DONE_NONFINITE`` counts input samples in every format, as
-described in the interface specification under Errors and stops, so samples
-of the dropped remainder count too.
-
-Worked example
-^^^^^^^^^^^^^^
-
-Take L_r = 2, L_a = 3, N_k = 8 and SCALE = 0.5 (0x3F000000). Then M_a = 2,
-and samples 6 and 7 of every cell are dropped. For pixel (0, 0) the samples
-of cells 0 and 1 at j = 0, 1, 2 are
 Chirp scaling
 ^^^^^^^^^^^^^
 
@@ -790,29 +716,6 @@ are
 .. list-table::
    :header-rows: 1
 
-   * - Cell
-     - x(r, 0)
-     - x(r, 1)
-     - x(r, 2)
-     - p
-     - a(r, 0)
-   * - 0
-     - 1 + 2j
-     - 3 + 0j
-     - 0 - 1j
-     - 5, 9, 1
-     - (5 + 9) + 1 = 15
-   * - 1
-     - 2 + 2j
-     - -1 + 1j
-     - 4 + 0j
-     - 8, 2, 16
-     - (8 + 2) + 16 = 26
-
-so P(0, 0) = 15 + 26 = 41 and v = 20.5. The binary32 format writes
-0x41A40000, and the uint16 format writes 20 (0x0014), because the tie goes to
-the even integer. Had P been 200,000, the uint16 pixel would be 65,535 with
-OUT_SAT set, and the binary32 pixel 100,000.0 (0x47C35000).
    * - Word
      - Value
    * - CHIRP_A
@@ -902,3 +805,105 @@ The seeds and the first phases of the three recurrences are
      - 0xC3DBB58705283B4D
 
 Bin 511 has phase 0x7ABBD766D5D8107D.
+
+Detected power
+--------------
+
+The power formats of the output pass turn the trimmed SLC image into
+detected power summed over looks. With N_v = N_r - N_c valid range cells and
+N_k = N_p - L_sa kept azimuth samples, x(r, j) is the complex sample of range
+cell r at trimmed azimuth index j, which is the SLC value that the SLC format
+would write at that place (IFFT output sample (j + AZ_START) mod N_p). L_r and
+L_a are the looks in range and azimuth, 1 to 8 each. The image has
+
+.. code-block:: text
+
+   M_r = floor(N_v / L_r)      rows (range)
+   M_a = floor(N_k / L_a)      pixels per row (azimuth)
+
+and output pixel (R, J) sums the cells r = L_r R .. L_r R + L_r - 1 and the
+samples j = L_a J .. L_a J + L_a - 1. The remainder, cells from L_r M_r on and
+samples from L_a M_a on, is dropped. It is not summed and not written.
+
+Every operation below is a binary32 add or multiply as defined under Binary32
+operators, so subnormals are flushed and every result is rounded to nearest
+even. The order is fixed, and a sum taken in another order can differ in the
+last bit.
+
+.. code-block:: text
+
+   p(r, j) = (re * re) + (im * im)          both products rounded, then the sum
+
+   a(r, J) = p(r, L_a J)                    azimuth looks, in increasing j
+   for i = 1 .. L_a - 1:
+       a(r, J) = a(r, J) + p(r, L_a J + i)
+
+   P(R, J) = a(L_r R, J)                    range looks, in increasing r
+   for i = 1 .. L_r - 1:
+       P(R, J) = P(R, J) + a(L_r R + i, J)
+
+   v(R, J) = P(R, J) * SCALE                one rounded multiply per pixel
+
+SCALE is the binary32 word ``JOB_OUT_SCALE``, read like any operand, so a
+subnormal scale acts as zero. It applies to both power formats. With
+SCALE = 1.0 the binary32 format holds the plain sum, and firmware that wants
+the mean over the looks writes 1/(L_r L_a) there. With one look per axis no
+add is made and v = p * SCALE. There is no divide anywhere in the path.
+
+Power binary32 (FORMAT 1) writes v as it is. Power uint16 (FORMAT 2) converts
+v to an unsigned 16-bit integer:
+
+* v is rounded to an integer n, to nearest with ties to even. A negative v
+  that rounds to zero gives 0.
+* n above 65,535, +infinity and a NaN give 65,535. n below 0 and -infinity
+  give 0.
+* Each value replaced by a bound is saturated, and it sets the job's sticky
+  ``DONE_STATUS.OUT_SAT``.
+
+So 20.5 gives 20, 21.5 gives 22, 65,535.49 gives 65,535, and 65,535.5 rounds
+to 65,536 and saturates to 65,535. A negative v can only come from a
+negative SCALE.
+
+Non-finite values follow the operator rules. A NaN part of x makes p the
+quiet NaN 0x7FC00000, and every sum with it stays that NaN. An infinite part
+gives p = +infinity, and the pixel is then infinite with the sign of SCALE,
+unless a NaN joins its sum or SCALE is zero (both give the quiet NaN). A sum
+that overflows gives +infinity. The binary32 format writes
+these values as they are, and neither it nor the SLC format ever sets
+OUT_SAT. ``DONE_NONFINITE`` counts input samples in every format, as
+described in the interface specification under Errors and stops, so samples
+of the dropped remainder count too.
+
+Worked example
+^^^^^^^^^^^^^^
+
+Take L_r = 2, L_a = 3, N_k = 8 and SCALE = 0.5 (0x3F000000). Then M_a = 2,
+and samples 6 and 7 of every cell are dropped. For pixel (0, 0) the samples
+of cells 0 and 1 at j = 0, 1, 2 are
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell
+     - x(r, 0)
+     - x(r, 1)
+     - x(r, 2)
+     - p
+     - a(r, 0)
+   * - 0
+     - 1 + 2j
+     - 3 + 0j
+     - 0 - 1j
+     - 5, 9, 1
+     - (5 + 9) + 1 = 15
+   * - 1
+     - 2 + 2j
+     - -1 + 1j
+     - 4 + 0j
+     - 8, 2, 16
+     - (8 + 2) + 16 = 26
+
+so P(0, 0) = 15 + 26 = 41 and v = 20.5. The binary32 format writes
+0x41A40000, and the uint16 format writes 20 (0x0014), because the tie goes to
+the even integer. Had P been 200,000, the uint16 pixel would be 65,535 with
+OUT_SAT set, and the binary32 pixel 100,000.0 (0x47C35000).

@@ -278,8 +278,16 @@ buffered in layout. The target fails on negative slack, and a run of
      - the same, with more macro loads
 
 ``make synth-ct-cs`` does the same for the CS build of ``lip_ct`` at
-``LOG2_N = 10``: 43,936 standard cells and +1,080.9 ps worst setup slack. The
-full size of the CS build has not been synthesized.
+``LOG2_N = 10``: 43,936 standard cells and +1,080.9 ps worst setup slack.
+
+These figures are from the runs made when the two targets were added. Since
+then ``lip_ct`` has changed. The RD table predates the CS passes, and both
+runs predate the move of the S1 conversion and the transposing mode into the
+CS build only and the wider pass A slot offset for 16,384-cell lines.
+``syn/pnr/constraint.sdc`` also takes its port delays from a flip-flop clock
+pin now. Neither target has been run again. Both builds of ``lip_ct`` at
+full size are synthesized with the whole block by ``make synth-rd`` and
+``make synth-cs``, whose later figures are in the README.
 
 Note that ABC does not count macro pins as loads, so a net that ends on many
 macros is left unbuffered in this netlist and looks slower than it will be
@@ -369,6 +377,9 @@ The CS build (``BUILD = 1``) runs its own list in the same testbench, which
      - stop at the cycle an error response is seen, reset of the unit and
        the memory model with reads and writes in flight, quiet ports in and
        right after reset, then a clean pass
+
+``make test-ct`` prints the rate of every throughput case. The figures below
+were printed on the RTL of commit ``c71fa66``.
 
 .. list-table:: Measured rates (N_r = N_p = 256, N_c = 32)
    :header-rows: 1

@@ -176,7 +176,9 @@ Cells after the flow's synthesis step (``make pnr-synth PNR_UNIT=seq`` and
 The flop version of ``lip_seq`` only passes the flow's memory check with
 ``PNR_MEMORY_BITS_seq=16384`` on the command line, because its slot array
 (8 x 1,440 bits) is over the 4,096-bit limit for flops, so its count comes
-from that run. The RAM version's count excludes the two macros.
+from that run. The RAM version's count excludes the two macros. Both counts
+predate the change of ``syn/pnr/constraint.sdc`` to port delays from a
+flip-flop clock pin and have not been taken again.
 
 Streams between units
 ---------------------

@@ -247,6 +247,10 @@ buffers, the bank rule of the output buffer and the flush bound. Run it with
        1,024-point line
      - idle after reset, clean line bit-exact
 
+``make test-fft`` prints the SQNR of every size and the cycle counts of the
+throughput case. The figures below were printed on the RTL of commit
+``c71fa66``.
+
 .. list-table:: Measured results
    :header-rows: 1
 
@@ -287,7 +291,9 @@ Timing
 against the slow corner (RVT, SS) with OpenSTA. Only data pins are timed,
 because the reset net is buffered in layout. The ABC pass buffers the
 pipeline enable, which drives about 14,000 flops. It takes about seven
-minutes. We have not run the full size (``LOG2_N = 14``) through synthesis.
+minutes. At full size (``LOG2_N = 14``) the unit is synthesized and timed
+only as part of the whole block by ``make synth-rd`` and ``make synth-cs``,
+whose figures are in the README.
 
 .. list-table:: Synthesis at ``LOG2_N = 10``
    :header-rows: 1

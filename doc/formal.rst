@@ -25,10 +25,18 @@ target fails if any proof fails, stays undecided, or runs past
 Results
 -------
 
-The queue rows were measured with ``make -j3 formal`` on a shared machine.
-The corner-turn rows come from ``make formal-ct`` and ``make formal-ct-cs``
-run side by side on the same machine, with a load average near 30 on its 8
-cores. The ten corner-turn proofs took 493 s of CPU time in all.
+Every proof passes in ``make formal`` of the CI run that the README gives
+under "CI time", whose RTL and harnesses are those of this tree. The CPU
+times in the table come from earlier runs, one per group of proofs, made
+when each group was added. The queue rows were measured with
+``make -j3 formal`` on a shared machine. The corner-turn rows come from
+``make formal-ct`` and ``make formal-ct-cs`` run side by side on the same
+machine, with a load average near 30 on its 8 cores. The ten corner-turn
+proofs took 493 s of CPU time in all. Since those runs ``lip_skid`` and
+``lip_axi`` clear their skid payloads in reset, the sequencer harness takes
+its pass-gap check from ``lip_seq_gap_chk``, and ``lip_out_power`` has been
+split into lane and range modules. The times of the proofs that these
+changes touch have not been measured again.
 
 .. list-table::
    :header-rows: 1

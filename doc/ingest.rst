@@ -316,6 +316,9 @@ the drain at its cell pair, that the drain reads a followed pulse only behind
 its landed writes, and the single-beat write rules (whole lanes strobed, W
 only after its AW, room for every response).
 
+``make test-ingest`` prints the rates below. These were printed on the RTL of
+commit ``c71fa66``.
+
 .. list-table:: Measured rates, both channels at once, 16 pulses each
    :header-rows: 1
 

@@ -161,3 +161,6 @@ last launch and that no accumulator read meets a write in flight.
      - pass
    * - no stalls, measured rate, SLC, uint16 1 x 1 and binary32 3 x 5
      - 8,192 beats in 8,205 cycles each
+
+Every case passed in a run of ``make test-out`` on the RTL of commit
+``c71fa66``, which printed the rates above.

@@ -332,16 +332,19 @@ top-level testbenches.
        registers unchanged by writes, read-write registers keep exactly their
        field bits
 
-Every test in the table hits every cycle it aims at and passes. ``job_end`` and ``cs_job_end`` once failed
-on the ``record_per_job`` assertion of ``lip_seq_chk``, whose record model
+A test that misses a cycle it aims at fails, and every test in the table
+passes in the CI run that the README gives under "CI time". ``job_end`` and
+``cs_job_end`` once failed on the ``record_per_job`` assertion of
+``lip_seq_chk``, whose record model
 did not let a job that ends in the request cycle of a SUBMIT free its slot,
 as the meeting-point table requires. The model was corrected and both pass
 with their checks unchanged. In
 ``write_meet`` the memory model holds AW low from the AR of the first read
 that gets SLVERR until that read's first R beat is taken. Both digitizers
 stream at one sample per cycle, so ingest and corner-turn bursts are queued
-when the error arrives (8 such cycles with seed 46). If the hold runs out
-after 2,000 cycles without an error response, the test fails.
+when the error arrives (2 such cycles with seed 46 on the RTL of commit
+``c71fa66``). If the hold runs out after 2,000 cycles without an error
+response, the test fails.
 
 The ``CH0_RELEASE`` write reaches ``lip_seq`` a few cycles after its APB
 access phase, and the hit counter moves two cycles after that, while STATUS
@@ -349,7 +352,8 @@ can already read HELD. ``release_raw_end`` therefore reads the counter only
 after the held job has ended. A trace of the RD run showed the write on
 ``release_wr`` in the cycle before the pending flag drops, which is the raw
 pass completion, and both builds hit it on the second try and again on the
-third.
+third (``release_raw_end`` and ``cs_release_raw_end`` on the RTL of commit
+``c71fa66``).
 
 Job queue
 ---------
@@ -447,8 +451,11 @@ boundary under STEP, and after the job for a pass that runs without a hold.
        and no memory traffic; the next job equals the model at every pass
      - ``seq_reset_in_copy``
 
-All these tests were run on the final RTL of the change with the seeds in
-``dv/top/top.mk``. Every one passes in both builds. ``cs_update_grant``
+Every one of these tests passes in both builds in the CI run that the README
+gives under "CI time". The tries and check counts below were printed again
+on the RTL of commit ``c71fa66``, with the seeds in ``dv/top/top.mk``, by
+every RD test of the table and by ``cs_update_grant``, ``cs_nine_records``
+and ``cs_abort_load``. ``cs_update_grant``
 failed its last check until the tries aimed at the load's own cycle ran the
 pass before on restarted memory timing. The end of S2 is set by its
 pipeline, whose last line still passes its cells past the valid ones after
@@ -457,12 +464,12 @@ the load of S3 followed the memory's random timing (6 to 29 cycles in eight
 tries with seed 76) while the distance from the load grant of S2 to the
 cycle the load of S3 was asked for stayed at 67,289 cycles, and the eight
 tries landed between 27 cycles before and 16 after the load. It now
-measures 13 cycles early on its first try aimed at the load and hits the load's own cycle on the second (113
-checks). ``nine_records`` and ``cs_nine_records`` reached the job end on
-the third try, ``update_grant`` the load's own cycle on the fourth (the
-second aimed at it, after 2 cycles early; 125 checks), and
-``abort_load`` and ``cs_abort_load`` every offset from -1 to 28 on the first
-try after one calibration try.
+measures 13 cycles early on its first try aimed at the load and hits the
+load's own cycle on the second (113 checks). ``nine_records`` and
+``cs_nine_records`` reach the job end on the third try, ``update_grant``
+the load's own cycle on the fourth (the second aimed at it, after 2 cycles
+early; 125 checks), and ``abort_load`` and ``cs_abort_load`` every offset
+from -1 to 28 on the first try after one calibration try.
 
 No top-level test hits ``seq_submit_after_reset``, an accepted SUBMIT whose
 access phase is the first cycle after reset. Reset clears the staging bank
