@@ -322,8 +322,8 @@ port and accumulator proofs and are listed in their own sections.
      - a stop sends the reader straight to ``ST_IDLE``
      - reader in ``ST_IDLE`` with an AR waiting or a read in flight, cycle 7
 
-The full planted text is in ``faults.tsv``. Each row was caught in the last run
-of ``make formal-faults``.
+The full planted text is in ``faults.tsv``. Every row was caught at the cycle
+given by a run of ``make formal-faults`` on the RTL of commit ``c71fa66``.
 
 FIFO and skid buffer
 --------------------
@@ -534,9 +534,11 @@ Planted faults
 
 Each of these proofs was run against a copy of the RTL with one deliberate
 test bug (rows F11 to F13 and F15 to F21 of ``dv/formal/faults.tsv``, run by
-``make formal-faults``). The bugs are never part of the product. The steps of
-the job queue rows are those of their last run on the final RTL. PDR finds a
-counterexample of its own length, so F18 and F19 may fail at another step.
+``make formal-faults``). The bugs are never part of the product. The steps
+are those of a run of ``make formal-faults`` on the RTL of commit
+``c71fa66``, in which every row was caught. PDR finds a counterexample of its
+own length, so F18 and F19 may fail at another step, and F18 failed at step
+23 in an earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -571,14 +573,15 @@ counterexample of its own length, so F18 and F19 may fail at another step.
      - ``rtl/seq/lip_seq_slots.sv``
      - ``engine == ENG_IDLE && !submit_wait && !update_wait``
      - ``engine == ENG_IDLE && !update_wait``
-     - FAIL at step 23, a load granted while a SUBMIT copy waits, and the
-       copy writes the RAM while the load reads
+     - FAIL at step 22, a load granted while a SUBMIT copy waits, caught
+       by the rule that the pass starts ``LOAD_ROWS`` + 3 cycles after its
+       load grant
    * - ``seq_interlock``
      - ``rtl/seq/lip_seq_slots.sv``
      - ``engine == ENG_IDLE && !submit_wait && !update_wait``
      - ``engine == ENG_IDLE && !submit_wait``
      - FAIL at step 9, a load granted across an UPDATE copy asked for
-       before it
+       before it, caught as a RAM write while the load reads
    * - ``seq_interlock``
      - ``rtl/seq/lip_seq_slots.sv``
      - ``assign load_done = bank_we && bank_row == LAST_LOAD_ROW;``
