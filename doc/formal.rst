@@ -25,18 +25,10 @@ target fails if any proof fails, stays undecided, or runs past
 Results
 -------
 
-Every proof passes in ``make formal`` of the CI run that the README gives
-under "CI time", whose RTL and harnesses are those of this tree. The CPU
-times in the table come from earlier runs, one per group of proofs, made
-when each group was added. The queue rows were measured with
-``make -j3 formal`` on a shared machine. The corner-turn rows come from
-``make formal-ct`` and ``make formal-ct-cs`` run side by side on the same
-machine, with a load average near 30 on its 8 cores. The ten corner-turn
-proofs took 493 s of CPU time in all. Since those runs ``lip_skid`` and
-``lip_axi`` clear their skid payloads in reset, the sequencer harness takes
-its pass-gap check from ``lip_seq_gap_chk``, and ``lip_out_power`` has been
-split into lane and range modules. The times of the proofs that these
-changes touch have not been measured again.
+The table gives the lines that ``make -j2 formal`` printed on the RTL and
+harnesses of commit ``c71fa66``, on two cores shared with other builds. All
+19 proofs passed, in 782 s of CPU time, 526 s of it for the ten corner-turn
+proofs.
 
 .. list-table::
    :header-rows: 1
@@ -48,11 +40,11 @@ changes touch have not been measured again.
    * - ``fifo_flops``
      - ``lip_fifo``, 4 entries of 2 bits in flops
      - unbounded
-     - 2 s
+     - 1 s
    * - ``fifo_ram``
      - ``lip_fifo``, 8 entries of 2 bits on a RAM
      - unbounded
-     - 71 s
+     - 81 s
    * - ``skid``
      - ``lip_skid``, 2 bits
      - unbounded
@@ -60,27 +52,27 @@ changes touch have not been measured again.
    * - ``ct_pass_a``
      - ``lip_ct`` RD build, pass A
      - bounded, depth 61
-     - 155 s
+     - 180 s
    * - ``ct_pass_b``
      - ``lip_ct`` RD build, pass B
      - bounded, depth 32
-     - 58 s
+     - 68 s
    * - ``ct_pass_c``
      - ``lip_ct`` RD build, pass C
      - bounded, depth 32
-     - 62 s
+     - 68 s
    * - ``ct_pass_d``
      - ``lip_ct`` RD build, pass D
      - bounded, depth 26
-     - 14 s
+     - 11 s
    * - ``ct_idle_rd``
      - ``lip_ct`` RD build, read side of the idle rule, any pass
      - unbounded
-     - 9 s
+     - 6 s
    * - ``ct_pass_s1``
      - ``lip_ct`` CS build, pass S1 at N_r = 4
      - bounded, depth 41
-     - 119 s
+     - 117 s
    * - ``ct_pass_s1_wide``
      - ``lip_ct`` CS build, pass S1 at N_r = 8
      - bounded, depth 36
@@ -88,53 +80,46 @@ changes touch have not been measured again.
    * - ``ct_pass_s2``
      - ``lip_ct`` CS build, pass S2 at N_r = 4
      - bounded, depth 41
-     - 27 s
+     - 30 s
    * - ``ct_pass_s3``
      - ``lip_ct`` CS build, pass S3
      - bounded, depth 26
-     - 13 s
+     - 12 s
    * - ``ct_idle_cs``
      - ``lip_ct`` CS build, read side of the idle rule, any pass
      - unbounded
-     - 8 s
+     - 6 s
    * - ``seq_queue``
      - ``lip_seq`` RD build, 8 slots, 256 by 256, two slot rows
      - bounded, depth 16
-     - 51 s
+     - 42 s
    * - ``seq_records``
      - ``lip_seq`` RD build, 8 slots, 16 records, two slot rows
      - unbounded
-     - 28 s
+     - 24 s
    * - ``seq_interlock``
      - ``lip_seq`` RD build, 8 slots, two slot rows
      - unbounded
-     - 96 s
+     - 36 s
    * - ``axi_route``
      - ``lip_axi``, queues and trackers of 2 bursts
      - unbounded
-     - 19 s
+     - 24 s
    * - ``axi_order``
      - ``lip_axi``, queues and trackers of 2 bursts
      - bounded, depth 10
-     - 67 s
+     - 43 s
    * - ``out_power``
      - ``lip_out_power``, ``LOG2_N`` = 4
      - unbounded
-     - 5 s
+     - 4 s
 
 The queue proofs use PDR (``abc pdr``), the bounded corner-turn proofs
 ``abc bmc3``, and the two idle proofs k-induction with yices. ``axi_route``
 uses PDR, and ``axi_order`` uses ``smtbmc bitwuzla``. The three job queue
 proofs use ``abc bmc3`` (``seq_queue``), k-induction with yices
-(``seq_records``) and PDR (``seq_interlock``). They were measured with their
-own result targets (``make build/formal/seq_queue.result`` and so on) at a
-load average near 33, beside the planted-fault runs. ``axi_route``
-and ``axi_order`` were measured one at a time, each with its own result
-target (``build/formal/<proof>.result``), while the machine ran at a load
-average of about 28.
-``out_power`` is proved by k-induction (``smtbmc yices``, depth 60) and was
-measured alone, with ``make build/formal/out_power.result``, at a load average
-near 25.
+(``seq_records``) and PDR (``seq_interlock``). ``out_power`` is proved by
+k-induction (``smtbmc yices``, depth 60).
 
 Corner turn
 -----------
