@@ -25,10 +25,10 @@ target fails if any proof fails, stays undecided, or runs past
 Results
 -------
 
-The queue rows were measured with ``make -j3 formal`` on a shared machine.
-The corner-turn rows come from ``make formal-ct`` and ``make formal-ct-cs``
-run side by side on the same machine, with a load average near 30 on its 8
-cores. The ten corner-turn proofs took 493 s of CPU time in all.
+The table gives the lines that ``make -j2 formal`` printed on the RTL and
+harnesses of commit ``c71fa66``, on two cores shared with other builds. All
+19 proofs passed, in 782 s of CPU time, 526 s of it for the ten corner-turn
+proofs.
 
 .. list-table::
    :header-rows: 1
@@ -40,11 +40,11 @@ cores. The ten corner-turn proofs took 493 s of CPU time in all.
    * - ``fifo_flops``
      - ``lip_fifo``, 4 entries of 2 bits in flops
      - unbounded
-     - 2 s
+     - 1 s
    * - ``fifo_ram``
      - ``lip_fifo``, 8 entries of 2 bits on a RAM
      - unbounded
-     - 71 s
+     - 81 s
    * - ``skid``
      - ``lip_skid``, 2 bits
      - unbounded
@@ -52,27 +52,27 @@ cores. The ten corner-turn proofs took 493 s of CPU time in all.
    * - ``ct_pass_a``
      - ``lip_ct`` RD build, pass A
      - bounded, depth 61
-     - 155 s
+     - 180 s
    * - ``ct_pass_b``
      - ``lip_ct`` RD build, pass B
      - bounded, depth 32
-     - 58 s
+     - 68 s
    * - ``ct_pass_c``
      - ``lip_ct`` RD build, pass C
      - bounded, depth 32
-     - 62 s
+     - 68 s
    * - ``ct_pass_d``
      - ``lip_ct`` RD build, pass D
      - bounded, depth 26
-     - 14 s
+     - 11 s
    * - ``ct_idle_rd``
      - ``lip_ct`` RD build, read side of the idle rule, any pass
      - unbounded
-     - 9 s
+     - 6 s
    * - ``ct_pass_s1``
      - ``lip_ct`` CS build, pass S1 at N_r = 4
      - bounded, depth 41
-     - 119 s
+     - 117 s
    * - ``ct_pass_s1_wide``
      - ``lip_ct`` CS build, pass S1 at N_r = 8
      - bounded, depth 36
@@ -80,53 +80,46 @@ cores. The ten corner-turn proofs took 493 s of CPU time in all.
    * - ``ct_pass_s2``
      - ``lip_ct`` CS build, pass S2 at N_r = 4
      - bounded, depth 41
-     - 27 s
+     - 30 s
    * - ``ct_pass_s3``
      - ``lip_ct`` CS build, pass S3
      - bounded, depth 26
-     - 13 s
+     - 12 s
    * - ``ct_idle_cs``
      - ``lip_ct`` CS build, read side of the idle rule, any pass
      - unbounded
-     - 8 s
+     - 6 s
    * - ``seq_queue``
      - ``lip_seq`` RD build, 8 slots, 256 by 256, two slot rows
      - bounded, depth 16
-     - 51 s
+     - 42 s
    * - ``seq_records``
      - ``lip_seq`` RD build, 8 slots, 16 records, two slot rows
      - unbounded
-     - 28 s
+     - 24 s
    * - ``seq_interlock``
      - ``lip_seq`` RD build, 8 slots, two slot rows
      - unbounded
-     - 96 s
+     - 36 s
    * - ``axi_route``
      - ``lip_axi``, queues and trackers of 2 bursts
      - unbounded
-     - 19 s
+     - 24 s
    * - ``axi_order``
      - ``lip_axi``, queues and trackers of 2 bursts
      - bounded, depth 10
-     - 67 s
+     - 43 s
    * - ``out_power``
      - ``lip_out_power``, ``LOG2_N`` = 4
      - unbounded
-     - 5 s
+     - 4 s
 
 The queue proofs use PDR (``abc pdr``), the bounded corner-turn proofs
 ``abc bmc3``, and the two idle proofs k-induction with yices. ``axi_route``
 uses PDR, and ``axi_order`` uses ``smtbmc bitwuzla``. The three job queue
 proofs use ``abc bmc3`` (``seq_queue``), k-induction with yices
-(``seq_records``) and PDR (``seq_interlock``). They were measured with their
-own result targets (``make build/formal/seq_queue.result`` and so on) at a
-load average near 33, beside the planted-fault runs. ``axi_route``
-and ``axi_order`` were measured one at a time, each with its own result
-target (``build/formal/<proof>.result``), while the machine ran at a load
-average of about 28.
-``out_power`` is proved by k-induction (``smtbmc yices``, depth 60) and was
-measured alone, with ``make build/formal/out_power.result``, at a load average
-near 25.
+(``seq_records``) and PDR (``seq_interlock``). ``out_power`` is proved by
+k-induction (``smtbmc yices``, depth 60).
 
 Corner turn
 -----------
@@ -314,8 +307,8 @@ port and accumulator proofs and are listed in their own sections.
      - a stop sends the reader straight to ``ST_IDLE``
      - reader in ``ST_IDLE`` with an AR waiting or a read in flight, cycle 7
 
-The full planted text is in ``faults.tsv``. Each row was caught in the last run
-of ``make formal-faults``.
+The full planted text is in ``faults.tsv``. Every row was caught at the cycle
+given by a run of ``make formal-faults`` on the RTL of commit ``c71fa66``.
 
 FIFO and skid buffer
 --------------------
@@ -527,9 +520,11 @@ Planted faults
 
 Each of these proofs was run against a copy of the RTL with one deliberate
 test bug (rows F11 to F13 and F15 to F21 of ``dv/formal/faults.tsv``, run by
-``make formal-faults``). The bugs are never part of the product. The steps of
-the job queue rows are those of their last run on the final RTL. PDR finds a
-counterexample of its own length, so F18 and F19 may fail at another step.
+``make formal-faults``). The bugs are never part of the product. The steps
+are those of a run of ``make formal-faults`` on the RTL of commit
+``c71fa66``, in which every row was caught. PDR finds a counterexample of its
+own length, so F18 and F19 may fail at another step, and F18 failed at step
+23 in an earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -564,14 +559,15 @@ counterexample of its own length, so F18 and F19 may fail at another step.
      - ``rtl/seq/lip_seq_slots.sv``
      - ``engine == ENG_IDLE && !submit_wait && !update_wait``
      - ``engine == ENG_IDLE && !update_wait``
-     - FAIL at step 23, a load granted while a SUBMIT copy waits, and the
-       copy writes the RAM while the load reads
+     - FAIL at step 22, a load granted while a SUBMIT copy waits, caught
+       by the rule that the pass starts ``LOAD_ROWS`` + 3 cycles after its
+       load grant
    * - ``seq_interlock``
      - ``rtl/seq/lip_seq_slots.sv``
      - ``engine == ENG_IDLE && !submit_wait && !update_wait``
      - ``engine == ENG_IDLE && !submit_wait``
      - FAIL at step 9, a load granted across an UPDATE copy asked for
-       before it
+       before it, caught as a RAM write while the load reads
    * - ``seq_interlock``
      - ``rtl/seq/lip_seq_slots.sv``
      - ``assign load_done = bank_we && bank_row == LAST_LOAD_ROW;``
