@@ -135,6 +135,8 @@ LARGE_LOG2 ?= 14
 test-top-large: $(TB_BIN)
 	cd $(TB_BUILD) && set -o pipefail && $(call tb_time,$@) \
 		$(TB_BIN) $(SIM_ARGS) +verilator+seed+25 +test=large +seed=25 +large=$(LARGE_LOG2) | tee large.log
+	@grep -q "^large: [1-9][0-9]* passed, 0 failed" $(TB_BUILD)/large.log \
+		|| { echo "test-top-large: no passing summary line"; exit 1; }
 
 # name, seed, extra plusargs, on the CS build
 define TB_CS_TEST
