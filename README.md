@@ -104,6 +104,11 @@ planted-bug rows, the unit tests, the proofs and the elaboration checks. It
 ends with the coverage report. `JOBS` is the `-j` of each Verilator C++
 build. With `-k` every check runs to its verdict even after one has failed.
 
+A first check of a fresh clone needs none of the long runs: `make lint`, one
+unit test such as `make test-route`, and one short top-level test such as
+`make test-top-regs`. The last one builds the RD top-level testbench first,
+which took about 14 minutes on two shared cores.
+
 CI runs the suite once with `COVERAGE=1`, and the same run gives both the
 test verdicts and the coverage data. Every unit test is instrumented. The
 top-level testbenches stay plain, because instrumentation makes them about
@@ -156,12 +161,16 @@ build and kept under a digest of the unchanged tree.
 | `make pnr-elab`, `make pnr-synth PNR_UNIT=<unit>`, `make pnr-ports PNR_UNIT=<unit>` | every layout wrapper elaborated with slang; the flow's synthesis step alone, with its cell count; a finished layout timed again with its ports against its own constraints, a virtual clock 215 ps late and flop clock pins |
 | `make gls-top-reset`, `make gls-top-chain`, `make gls-unit-<unit>` | the RD block synthesized at `LOG2_N = 9`, started from X in Icarus through reset; the `preload` test on the same netlist; the unit tests of `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` on their own netlists (outside CI) |
 
-Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy, Icarus,
-OpenROAD-flow-scripts with ASAP7, gcc, ccache, Python 3 with NumPy and
-mpmath. `.ci/run` installs the system tools and every Python module that the
-scripts in `tools/` and `dv/` import, for the `python3` that make will call,
-and stops with a message on a tool that no package provides (slang,
-SymbiYosys and its solvers).
+Tools: Verilator 5.052 or later with `verilator_coverage`, Yosys with its
+built-in slang frontend and `yosys-abc`, slang, SymbiYosys with the yices
+(`yices-smt2`) and bitwuzla solvers, eqy, Icarus Verilog, OpenSTA (`sta`),
+OpenROAD-flow-scripts with ASAP7, gcc, ccache, and Python 3 with NumPy and
+mpmath. The synthesis, layout and gate-level targets find the PDK and the
+flow through `FLOW_HOME`, which must name the `flow` folder of
+OpenROAD-flow-scripts. `.ci/run` installs the system tools and every Python
+module that the scripts in `tools/` and `dv/` import, for the `python3` that
+make will call, and stops with a message on a tool that no package provides
+(slang, SymbiYosys, yices and bitwuzla) or on a Verilator older than 5.052.
 
 ### CI time
 
@@ -254,7 +263,7 @@ RD build, top level:
 | `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
 | `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 2 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
-| `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h`, and every field position and shift macro of the header against the specification's tables | addresses, field positions, reset values and write behaviour as specified, 911 checks | |
+| `test-top-regmap` | every register of the interface specification through the APB port against `sw/lip_regs.h`, and every field position and shift macro of the header against the specification's tables | addresses, field positions, reset values and write behaviour as specified, 912 checks | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
 | `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
@@ -361,14 +370,15 @@ details, the hold buffers and the units not laid out in
 | `csr` | 14 | 21,606 | 3,204 | 0 | +120.8, +619.3 ps | +109.7, +10.1 ps | 0 | 108 min | 9.2 GB | passed |
 | `axi` | (none) | 21,141 | 4,133 | 5 | +600.4, +850.7 ps | +100.1, +16.0 ps | 0 | 95 min | 7.5 GB | passed |
 
-Planted bugs (`make mutants`, deliberate test bugs): the table holds 55 rows
-drawn over every unit, 30 from the first draw, 9 from the new files of the
-CS build and the power output, 8 from the lines that the CS build added
-inside older files, 8 (M49 to M56) from the lines added after that draw and
-4 (M57 to M60) from the lines that the slot RAM and record store added to
-`lip_seq` and `lip_csr` (both draws by `tools/mutants.py since`), less M10,
-M28, M35, M46 and M53, which left the table with their lines (see
-`dv/mutants/README.rst`). M15 and M48 are proved equivalent by eqy
+Planted bugs (`make mutants`, deliberate test bugs): the table holds 53 rows
+drawn over every unit, 30 from the first draw, 10 (M31 to M40) from the new
+files of the CS build and the power output, 8 (M41 to M48) from the lines
+that the CS build added inside older files, 8 (M49 to M56) from the lines
+added after that draw and 4 (M57 to M60) from the lines that the slot RAM
+and record store added to `lip_seq` and `lip_csr` (the later draws by
+`tools/mutants.py since`), less M10, M28, M30, M35, M46, M53 and M54, which
+left the table with their lines (M30 and M54 when the two multiply lanes of
+`lip_spmul` became one module, see `dv/mutants/README.rst`). M15 and M48 are proved equivalent by eqy
 (`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38 are
 waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`.
 Every other row is killed by its test. M57 to M60 were each run alone with
