@@ -18,19 +18,8 @@ read_verilog $out/lip_top.v
 link_design lip_top
 source $::env(ROOT)/syn/pnr/constraint.sdc
 set_false_path -from [get_ports rst_n]
-
-# Constraint check, as for a unit
-set reference_cell [get_property [get_cells -of_objects $reference] ref_name]
-puts "synth lip_top: ports timed from [get_full_name $reference] ($reference_cell)"
-if {![get_property $reference is_register_clock] || [string match fake* $reference_cell]
-    || [get_full_name [get_property $reference clocks]] ne "clk"} {
-  puts "synth lip_top: port reference is not a flip-flop clock pin on clk"
-  exit 1
-}
-if {![check_setup -verbose > $out/lip_top.check]} {
-  puts "synth lip_top: constraints incomplete, see $out/lip_top.check"
-  exit 1
-}
+source $::env(ROOT)/syn/synth/check.tcl
+check_constraints lip_top $out $reference
 
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1 > $out/lip_top.timing
 report_tns -digits 1 >> $out/lip_top.timing

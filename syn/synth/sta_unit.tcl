@@ -17,21 +17,8 @@ source $::env(ROOT)/syn/pnr/constraint.sdc
 # The reset net has no buffer tree before placement, so its unbuffered
 # fanout is left out of this check and timed in layout instead.
 set_false_path -from [get_ports rst_n]
-
-# Constraint check
-# The port delays must hang on the clock pin of a flip-flop on clk, and no
-# port or endpoint may be left without a constraint.
-set reference_cell [get_property [get_cells -of_objects $reference] ref_name]
-puts "synth $unit: ports timed from [get_full_name $reference] ($reference_cell)"
-if {![get_property $reference is_register_clock] || [string match fake* $reference_cell]
-    || [get_full_name [get_property $reference clocks]] ne "clk"} {
-  puts "synth $unit: port reference is not a flip-flop clock pin on clk"
-  exit 1
-}
-if {![check_setup -verbose > $out/$unit.check]} {
-  puts "synth $unit: constraints incomplete, see $out/$unit.check"
-  exit 1
-}
+source $::env(ROOT)/syn/synth/check.tcl
+check_constraints $unit $out $reference
 
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $out/$unit.timing
 set paths [find_timing_paths -path_delay max -group_path_count 1]
