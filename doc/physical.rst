@@ -77,16 +77,20 @@ both.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-Both builds were synthesized whole at full size on the RTL of ``9ea4ea4``
-first. The sequencer change then arrived (``lip_seq``, ``lip_csr``,
-``lip_pkg`` and the job interface), and ``make synth-rd SYNTH_UNITS="seq
-csr"`` and ``make synth-cs SYNTH_UNITS="seq csr"`` took that final RTL,
-synthesized ``lip_seq``, ``lip_csr`` and the top level again and kept every
-other unit, whose key had not changed. The key format changed between the
-two sets of runs, so the keys stored with the earlier netlists were written
-again from a fresh elaboration of ``9ea4ea4``, each only after its key in the
-old format had matched. The table is from the two final runs
-(``summary.txt`` of each), timed at 3.0 ns at the slow corner.
+The RD build was synthesized whole at full size on the RTL of ``c71fa66``,
+the last change under ``rtl/``. In that RTL the RD ``lip_spmul``, the power
+path of ``lip_out``, the CS geometry engines of ``lip_phgen`` and the tap
+multipliers and adder tree of ``lip_rcmc`` are modules of their own. Every
+unit was synthesized from scratch in two runs. ``make synth-rd SYNTH_JOBS=2
+SYNTH_TIMING=0`` synthesized the units, and ``make synth-rd SYNTH_REUSE=1``
+then timed each unit and the linked block at 3.0 ns at the slow corner. The
+second run mapped only the top level again, because every unit key matched.
+The RD columns are from ``summary.txt`` of that run.
+
+The CS build has not been run on this RTL. Its columns still hold the
+earlier ``make synth-cs`` results on the RTL of ``9ea4ea4`` with the final
+sequencer, before the units were split for layout and before the ports were
+timed from a flip-flop clock pin.
 
 .. list-table::
    :header-rows: 1
@@ -94,26 +98,26 @@ old format had matched. The table is from the two final runs
    * - Unit
      - RD cells
      - RD setup slack (ps)
-     - CS cells
-     - CS setup slack (ps)
+     - CS cells, earlier RTL
+     - CS setup slack, earlier RTL (ps)
    * - ``lip_fft`` (each of two)
-     - 303,181
-     - +1,081.1
+     - 303,172
+     - +1,066.2
      - 303,123
      - +1,041.8
    * - ``lip_phgen``
-     - 315,731
-     - +312.6
+     - 316,107
+     - +315.0
      - 649,855
      - +308.9
    * - ``lip_rcmc``
-     - 371,317
-     - +722.2
+     - 370,973
+     - +773.2
      - (none)
      - (none)
    * - ``lip_out``
-     - 109,943
-     - +395.3
+     - 110,347
+     - +478.8
      - 110,126
      - +502.2
    * - ``lip_seq``
@@ -127,8 +131,8 @@ old format had matched. The table is from the two final runs
      - 82,709
      - +919.9
    * - ``lip_spmul``
-     - 60,223
-     - +1,010.1
+     - 60,280
+     - +1,018.5
      - 85,734
      - +1,125.8
    * - ``lip_ct``
@@ -143,60 +147,84 @@ old format had matched. The table is from the two final runs
      - +1,079.1
    * - ``lip_csr``
      - 13,716
-     - +1,344.3
+     - +556.7
      - 13,283
      - +1,267.6
    * - ``lip_axi``
      - 12,035
-     - +1,373.8
+     - +684.1
      - 12,065
      - +1,324.3
    * - ``lip_route``
      - 1,381
-     - +1,777.0
+     - +991.2
      - 1,378
      - +1,817.2
    * - whole block, linked
-     - 1,650,521 (511 macros)
-     - +312.6
+     - 1,650,996 (511 macros)
+     - +315.0
      - 1,657,871 (431 macros)
      - +308.9
    * - worst path into a unit from another unit or a port
-     - (``lip_csr`` into ``lip_seq``)
-     - +1,041.7
+     - (a port into ``lip_csr``)
+     - +556.7
      - (``lip_csr`` into ``lip_seq``)
      - +1,002.4
 
-Every unit of both builds meets 3.0 ns alone and linked, and so does every
-path between units.
+Every RD unit meets 3.0 ns alone and linked, and so does every path between
+units. The worst path into a unit starts at a port of the block and enters
+``lip_csr`` with +556.7 ps, the slack of the APB read path of ``lip_csr``
+alone. The worst path between two units, from ``lip_csr`` into ``lip_seq``,
+has +1,041.7 ps.
 
-Since these runs the RD ``lip_spmul``, the power path of ``lip_out`` and the
-CS geometry engines of ``lip_phgen`` were split into modules for layout (see
-"Unit layout"). The cuts are at existing registers and each unit is the
-same cycle for cycle. The unit and top-level tests pass on the split RTL,
-and the old and new modules gave equal outputs in every cycle in
-side-by-side random simulations that are not kept in the tree. The
-full-size synthesis has not been run again on them. ``make synth-phgen-cs`` times one split CS geometry engine at
-+148.6 ps (119,573 cells).
+The split units now meet 3.0 ns at full size in the RD build, ``lip_spmul``
+at +1,018.5 ps, ``lip_out`` at +478.8 ps and ``lip_rcmc`` at +773.2 ps. The
+cuts are at existing registers and each unit is the same cycle for cycle
+(see "Unit layout"). The split CS geometry engines are in the CS build only,
+so they have not been synthesized at full size yet. ``make synth-phgen-cs``
+times one of them at +148.6 ps (119,573 cells).
 
-``lip_seq`` is now 31,735 cells and 2 macros in the RD build, against 72,454
-cells before, because its parameter sets moved from flip-flops into a slot
-RAM. Its worst path runs from the staging bank port (``job.stage``) into the
-completion record store, +226.9 ps. On the RTL of ``9ea4ea4`` the RD block
-had 1,689,923 cells and 509 macros, also with +312.6 ps in a geometry engine
-of ``lip_phgen``, and ``lip_seq`` +353.5 ps.
+The worst RD unit path is in ``lip_seq``, from the staging bank port
+(``job.stage``) into the completion record store, +226.9 ps. ``lip_seq`` has
+31,735 cells and 2 macros, against 72,454 cells before its parameter sets
+moved from flip-flops into a slot RAM. In
+``lip_phgen`` it runs from the state register of geometry engine 0 to the
+remainder of its square root and division, +315.0 ps, and in ``lip_out``
+from the pass parameters (``pass.ctl``) to the output row address,
++478.8 ps. The worst paths of ``lip_csr``, ``lip_axi`` and ``lip_route`` pass
+straight through the unit from an input port to an output port
+(``apb.paddr`` to ``apb.prdata``, ``quiesce`` to ``wr_dce.aw_ready`` and
+``ct_rd.valid`` to ``fft0_in.valid``), and such a path gets the 1,150 ps
+left between the two port delays.
 
-Unit synthesis is one Yosys process per unit. The longest were the two RD
-FFTs (973 s and 1,663 s), the RD ``lip_phgen`` (1,545 s and 1.29 GB) and the
-CS ``lip_phgen`` (1,277 s and 2.55 GB, the most memory of any unit). The FFTs
-and ``lip_rcmc`` needed about 1.2 GB and every other unit under 0.5 GB.
-Timing the linked block in OpenSTA is the largest single step, 831 s and
-5.68 GB for the RD block and 793 s and 5.67 GB for the CS block. Both figures
-count when choosing ``SYNTH_JOBS``, because two units at a time fit in 7 GB
-and only one linked block does. The final runs took 1,199 s (RD) and 1,105 s
-(CS) in all, most of it timing. The full CS run before them took 3,767 s of
-Yosys with one job. The full RD run was made in two parts on a shared
-machine, the second keeping the three units that the first had finished.
+Each timing step checks its constraints before it reports. The reference pin
+of the port delays must be the clock pin of a flip-flop on ``clk``, not of a
+RAM macro, and OpenSTA's ``check_setup`` must find no port without a delay
+and no unconstrained endpoint. ``summary.txt`` names the pin of every unit
+(``_637775_/CLK`` of a ``DFFHQx4_ASAP7_75t_R`` in ``lip_rcmc``, for
+example). In the linked block the top level has no flip-flops of its own, so
+the first one by name is in ``lip_rcmc`` (``g_rd.u_rcmc/_637775_/CLK``), the
+same pin as in the unit run. One case needed a rule of its own.
+``m_axi_bready`` and ``m_axi_rready`` of ``lip_axi`` are ``rst_n`` itself,
+so the false path from ``rst_n`` leaves them with no timed path and
+``check_setup`` lists them as unconstrained endpoints.
+``syn/synth/check.tcl`` accepts an endpoint whose only startpoint is
+``rst_n``, names it in ``summary.txt`` and fails on anything else that
+``check_setup`` reports. In layout ``rst_n`` is timed, and both outputs are
+constrained there.
+
+Unit synthesis is one Yosys process per unit. The RD run had two cores that
+were shared with other builds, so its wall times are long for the work done.
+The longest units were the two FFTs (2,296 s and 2,706 s, 1.18 and 1.19 GB),
+``lip_phgen`` (2,522 s, 1.30 GB) and ``lip_rcmc`` (1,566 s, 1.24 GB).
+``lip_out`` took 712 s and 0.48 GB and every other unit under 400 s and
+0.4 GB. Yosys took 6,062 s in all. Timing a unit alone took 5 to 55 s and at
+most 1.38 GB (``lip_rcmc``). Timing the linked block in OpenSTA is the
+largest single step, 1,278 s and 5.77 GB, and the timing run took 1,611 s in
+all. In the earlier runs the CS ``lip_phgen`` needed 2.55 GB, the most
+memory of any unit, and the linked CS block 5.67 GB. Both figures count when
+choosing ``SYNTH_JOBS``, because two units at a time fit in 7 GB and only
+one linked block does.
 
 The CS ``lip_phgen`` once missed 3.0 ns by 69.8 ps at reduced size in the
 shift and subtract of its geometry engines, which now register the shift

@@ -321,29 +321,30 @@ centroid of 0.3 PRF, or 1.45 PRF with an ambiguity number of 1.
 Timing and layout (ASAP7, 3.0 ns, slow corner before placement unless a
 layout is named):
 
-Whole block at full size (`LOG2_N = 14`) on the final sequencer RTL, each
-unit synthesized alone and timed alone with its ports budgeted by
-`syn/pnr/constraint.sdc`, then linked and timed whole (`make synth-rd`,
-`make synth-cs`; `lip_seq`, `lip_csr` and the top level synthesized again,
-every other unit kept because its elaboration had not changed, see
-`doc/physical.rst`):
+Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
+timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
+and timed whole. The RD columns are from `make synth-rd` on the current RTL,
+every unit synthesized from scratch. The CS columns are from `make synth-cs`
+on the RTL before the units were split for layout and before the ports were
+timed from a flip-flop clock pin, and the CS build has not been run again
+(see `doc/physical.rst`):
 
-| Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
+| Unit | RD cells | RD worst setup slack | CS cells, earlier RTL | CS worst setup slack, earlier RTL |
 | --- | --- | --- | --- | --- |
-| `lip_fft` (each of two) | 303,181 | +1,081.1 ps | 303,123 | +1,041.8 ps |
-| `lip_phgen` | 315,731 | +312.6 ps | 649,855 | +308.9 ps |
-| `lip_rcmc` | 371,317 | +722.2 ps | | |
-| `lip_out` | 109,943 | +395.3 ps | 110,126 | +502.2 ps |
+| `lip_fft` (each of two) | 303,172 | +1,066.2 ps | 303,123 | +1,041.8 ps |
+| `lip_phgen` | 316,107 | +315.0 ps | 649,855 | +308.9 ps |
+| `lip_rcmc` | 370,973 | +773.2 ps | | |
+| `lip_out` | 110,347 | +478.8 ps | 110,126 | +502.2 ps |
 | `lip_seq` | 31,735 | +226.9 ps | 31,843 | +194.0 ps |
 | `lip_ingest` | 65,306 | +993.9 ps | 82,709 | +919.9 ps |
-| `lip_spmul` | 60,223 | +1,010.1 ps | 85,734 | +1,125.8 ps |
+| `lip_spmul` | 60,280 | +1,018.5 ps | 85,734 | +1,125.8 ps |
 | `lip_ct` | 42,395 | +448.6 ps | 45,215 | +785.3 ps |
 | `lip_dce` | 20,356 | +1,079.1 ps | 19,396 | +1,079.1 ps |
-| `lip_csr` | 13,716 | +1,344.3 ps | 13,283 | +1,267.6 ps |
-| `lip_axi` | 12,035 | +1,373.8 ps | 12,065 | +1,324.3 ps |
-| `lip_route` | 1,381 | +1,777.0 ps | 1,378 | +1,817.2 ps |
-| whole block, linked | 1,650,521 cells, 511 macros | +312.6 ps | 1,657,871 cells, 431 macros | +308.9 ps |
-| worst path into any unit from another unit or a port | | +1,041.7 ps (`lip_csr` into `lip_seq`) | | +1,002.4 ps (`lip_csr` into `lip_seq`) |
+| `lip_csr` | 13,716 | +556.7 ps | 13,283 | +1,267.6 ps |
+| `lip_axi` | 12,035 | +684.1 ps | 12,065 | +1,324.3 ps |
+| `lip_route` | 1,381 | +991.2 ps | 1,378 | +1,817.2 ps |
+| whole block, linked | 1,650,996 cells, 511 macros | +315.0 ps | 1,657,871 cells, 431 macros | +308.9 ps |
+| worst path into any unit from another unit or a port | | +556.7 ps (a port into `lip_csr`) | | +1,002.4 ps (`lip_csr` into `lip_seq`) |
 
 Every unit of both builds meets 3.0 ns alone and linked, and so does every
 path between units.
