@@ -18,6 +18,8 @@ read_verilog $out/lip_top.v
 link_design lip_top
 source $::env(ROOT)/syn/pnr/constraint.sdc
 set_false_path -from [get_ports rst_n]
+source $::env(ROOT)/syn/synth/check.tcl
+check_constraints lip_top $out $reference
 
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1 > $out/lip_top.timing
 report_tns -digits 1 >> $out/lip_top.timing

@@ -17,6 +17,8 @@ source $::env(ROOT)/syn/pnr/constraint.sdc
 # The reset net has no buffer tree before placement, so its unbuffered
 # fanout is left out of this check and timed in layout instead.
 set_false_path -from [get_ports rst_n]
+source $::env(ROOT)/syn/synth/check.tcl
+check_constraints $unit $out $reference
 
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $out/$unit.timing
 set paths [find_timing_paths -path_delay max -group_path_count 1]
