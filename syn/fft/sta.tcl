@@ -1,4 +1,4 @@
-# Setup timing of the synthesized lip_fft at the slow corner
+# Setup timing of the synthesized lip_fft at the slow corner, with the layout SDC
 set out $::env(SYN_DIR)
 
 foreach lib [concat $::env(SYN_LIBS) [glob $::env(SYN_MACRO_LIBS)]] {
@@ -7,12 +7,14 @@ foreach lib [concat $::env(SYN_LIBS) [glob $::env(SYN_MACRO_LIBS)]] {
 read_verilog $out/lip_fft_syn.v
 link_design lip_fft_syn
 
-create_clock -name clk -period 3000 [get_ports clk]
-set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_output_delay 0 -clock clk [all_outputs]
+source $::env(ROOT)/syn/pnr/constraint.sdc
 
 # The reset net is buffered in layout only, so its unbuffered load is not timed here
 set_false_path -from [get_ports rst_n]
+
+# Every port delay hangs on this pin, and a port without a delay is listed here
+puts "reference pin [get_full_name $reference]"
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock
 
 report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 1
 report_worst_slack -max -digits 1
