@@ -252,41 +252,39 @@ Timing
 
 ``make synth-ctrcmc`` synthesizes ``lip_ct`` alone with the ASAP7 macros
 (``LIP_ASAP7``) at ``CTRCMC_SYN_LOG2_N = 10`` and times it with OpenSTA at
-3.0 ns against the slow corner (RVT, SS). The timing run reads the SDC of the
-unit layout flow, so every port carries 900 ps of external delay and the clock
-50 ps of uncertainty. Only data pins are timed, because the reset net is
-buffered in layout. The target fails on negative slack, and a run of
-``lip_ct`` takes about a minute.
+3.0 ns against the slow corner (RVT, SS). ``make synth-ct-cs`` does the same
+for the CS build. The timing run reads the SDC of the unit layout flow, so
+every port carries 900 ps of external delay from the clock pin of the first
+flip-flop and the clock 50 ps of uncertainty. Only data pins are timed,
+because the reset net is buffered in layout. Both targets fail on negative
+slack, and a run of ``lip_ct`` takes about a minute.
 
-.. list-table:: Synthesis of ``lip_ct``
+.. list-table:: ``lip_ct`` at ``LOG2_N = 10``, commit ``7def1a6``
    :header-rows: 1
 
    * - Item
-     - ``LOG2_N = 10``
-     - ``LOG2_N = 14``
-   * - standard cells
-     - 37,781 (7,221 flops)
-     - 38,788 (7,321 flops)
+     - RD, ``make synth-ctrcmc``
+     - CS, ``make synth-ct-cs``
+   * - cells, macros included
+     - 40,795 (7,414 flops)
+     - 43,853 (7,897 flops)
    * - macros
      - 32 ``fakeram7_128x64``, 8 ``fakeregfile_128x64``
-     - 64 ``fakeram7_2048x39``, 8 ``fakeregfile_128x64``
+     - the same
    * - worst setup slack
-     - +1,082 ps
-     - +514 ps
+     - +1,044.9 ps
+     - +1,084.0 ps
    * - worst path
-     - ``stop`` through the drain read enable to a WCB row register
-     - the same, with more macro loads
+     - ``aw_ready`` into the count of ready WCB blocks (``blocks_ready`` in
+       ``lip_ct_wr``)
+     - ``pass_ctl`` into the same count
 
-``make synth-ct-cs`` does the same for the CS build of ``lip_ct`` at
-``LOG2_N = 10``: 43,936 standard cells and +1,080.9 ps worst setup slack.
-
-These figures are from the runs made when the two targets were added. Since
-then ``lip_ct`` has changed. The RD table predates the CS passes, and both
-runs predate the move of the S1 conversion and the transposing mode into the
-CS build only and the wider pass A slot offset for 16,384-cell lines.
-``syn/pnr/constraint.sdc`` also takes its port delays from a flip-flop clock
-pin now. Neither target has been run again. Both builds of ``lip_ct`` at
-full size are synthesized with the whole block by ``make synth-rd`` and
+At ``LOG2_N = 14`` the RD build gave 38,788 cells (7,321 flops), 64
+``fakeram7_2048x39`` and 8 ``fakeregfile_128x64`` macros and +514 ps, with
+the worst path from ``stop`` through the drain read enable to a WCB row
+register. That run predates the CS passes and the port delays from a
+flip-flop clock pin, and it has not been repeated. Both builds of ``lip_ct``
+at full size are synthesized with the whole block by ``make synth-rd`` and
 ``make synth-cs``, whose later figures are in the README.
 
 Note that ABC does not count macro pins as loads, so a net that ends on many

@@ -176,9 +176,10 @@ Cells after the flow's synthesis step (``make pnr-synth PNR_UNIT=seq`` and
 The flop version of ``lip_seq`` only passes the flow's memory check with
 ``PNR_MEMORY_BITS_seq=16384`` on the command line, because its slot array
 (8 x 1,440 bits) is over the 4,096-bit limit for flops, so its count comes
-from that run. The RAM version's count excludes the two macros. Both counts
-predate the change of ``syn/pnr/constraint.sdc`` to port delays from a
-flip-flop clock pin and have not been taken again.
+from that run. The RAM version's count excludes the two macros. The RAM
+column was taken again at commit ``7def1a6`` with the port delays from a
+flip-flop clock pin and came out the same. The flop column is from the
+earlier flop RTL, which is no longer in the tree.
 
 Streams between units
 ---------------------

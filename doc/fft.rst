@@ -288,25 +288,27 @@ Timing
 
 ``make synth-fft`` synthesizes the unit alone with the ASAP7 macros
 (``LIP_ASAP7``) at ``FFT_SYN_LOG2_N = 10`` and reports setup slack at 3.0 ns
-against the slow corner (RVT, SS) with OpenSTA. Only data pins are timed,
-because the reset net is buffered in layout. The ABC pass buffers the
-pipeline enable, which drives about 14,000 flops. It takes about seven
-minutes. At full size (``LOG2_N = 14``) the unit is synthesized and timed
-only as part of the whole block by ``make synth-rd`` and ``make synth-cs``,
-whose figures are in the README.
+against the slow corner (RVT, SS) with OpenSTA. The timing run reads the SDC
+of the unit layout flow, so every port carries 900 ps of external delay from
+the clock pin of the first flip-flop and the clock 50 ps of uncertainty.
+Only data pins are timed, because the reset net is buffered in layout. The
+ABC pass buffers the pipeline enable, which drives about 14,000 flops. It
+takes about five minutes and 0.8 GB. At full size (``LOG2_N = 14``) the
+unit is synthesized and timed only as part of the whole block by ``make
+synth-rd`` and ``make synth-cs``, whose figures are in the README.
 
-.. list-table:: Synthesis at ``LOG2_N = 10``
+.. list-table:: ``make synth-fft`` at ``LOG2_N = 10``, commit ``7def1a6``
    :header-rows: 1
 
    * - Item
      - Result
-   * - standard cells
+   * - cells, macros included
      - 212,421 (31,119 flops)
    * - macros
      - 14 ``fakeram7_128x64``
    * - worst setup slack
-     - +1,134 ps
+     - +1,084.3 ps
    * - worst path
-     - 1.85 ns, stage 1 of a binary32 multiplier in the twiddle multiply of
-       stage 6
+     - 1.85 ns, from the butterfly counter of stage 6 into stage 1 of a
+       binary32 multiplier in its twiddle multiply
 

@@ -176,8 +176,15 @@ CS geometry engines of ``lip_phgen`` were split into modules for layout (see
 same cycle for cycle. The unit and top-level tests pass on the split RTL,
 and the old and new modules gave equal outputs in every cycle in
 side-by-side random simulations that are not kept in the tree. The
-full-size synthesis has not been run again on them. ``make synth-phgen-cs`` times one split CS geometry engine at
-+148.6 ps (119,573 cells).
+full-size synthesis has not been run again on them. ``make synth-phgen-cs``
+times one split CS geometry engine (119,573 cells, commit ``7def1a6``). With
+the port delays from a flip-flop clock pin it misses 3.0 ns by 448.7 ps.
+Every failing path starts at the ``log2_np`` input and runs through the
+centroid rounding and bin arithmetic of ``lip_phgen_geo`` into its
+multiplier operand register ``mul_a``, 2.49 ns of logic behind the 900 ps
+input budget. In the unit ``log2_np`` comes straight from a register of
+``lip_phgen_cs``, so the budget is pessimistic for this port, but no
+exception covers it.
 
 ``lip_seq`` is now 31,735 cells and 2 macros in the RD build, against 72,454
 cells before, because its parameter sets moved from flip-flops into a slot
@@ -336,7 +343,8 @@ The parts of the engine add up to 142,488 cells, because synthesis cannot
 optimize across the cuts. The power path of ``lip_out`` (65,010 cells) is
 two lanes of 26,036 cells and the range part of 14,830, and the RD
 ``lip_spmul`` (73,419 cells) is its spectrum store and control around two
-lanes of 37,242 cells. Every cut is at a register that was already there,
+lanes of 37,315 cells (``make pnr-synth PNR_UNIT=spmul_rd_lane``, commit
+``7def1a6``). Every cut is at a register that was already there,
 so the units are unchanged cycle for cycle. ``ingest_cs_chan`` reuses the
 wrapper of ``ingest_chan`` with ``BUILD`` set, and ``phgen_cs_tiles_high``
 the wrapper of ``phgen_cs_tiles`` with other slices (``PNR_WRAP_<part>`` in
@@ -442,7 +450,8 @@ ideal latency. OpenSTA adds the ideal latency of the reference pin to
 output delays but not to input delays, so with a latency every input would
 be early by that amount before the tree exists.
 The synthesis timing targets (``make synth``, ``make synth-ctl`` and the
-others) read the same file and have not been run since it changed.
+others) read the same file. The reduced-size targets were run again with it
+at commit ``7def1a6``, and ``make synth`` has not been run since it changed.
 
 This assumes that the SoC balances its clock tree across units, which is
 the usual practice. A unit whose own tree is shallow, such as
@@ -981,6 +990,8 @@ Not laid out
 
 The following have no finished layout. Cell counts are from the flow's own
 synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
+Those of ``seq``, ``spmul_lane`` and ``spmul_rd_lane`` were taken at commit
+``7def1a6``.
 
 * ``lip_seq`` on the final RTL of the job-queue change (34,925 cells, the
   slot parameter sets in a RAM). Its one attempt had not finished detailed
@@ -989,10 +1000,10 @@ synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 * ``dce`` and ``rcmc_sum``, whose earlier attempts were stopped or killed
   out of memory in detailed routing.
 * ``phgen_geo`` (32,311 cells), ``fft_stage`` (33,774), ``ingest_chan``
-  (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,747), ``ct``
+  (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,533), ``ct``
   (45,917) and ``ingest_cs_chan`` (45,837), for lack of machine time.
 * The parts of the split RD ``lip_spmul``, power path and CS geometry
-  engine: ``spmul_rd_lane`` (37,242 cells),
+  engine: ``spmul_rd_lane`` (37,315 cells),
   ``out_power_lane`` (26,036), ``out_power_range`` (14,830),
   ``phgen_cs_seed`` (34,576), ``phgen_cs_tiles`` (34,635),
   ``phgen_cs_tiles_high`` (30,337) and ``phgen_cs_reduce`` (10,629). Each
