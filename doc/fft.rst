@@ -294,8 +294,8 @@ the clock pin of the first flip-flop and the clock 50 ps of uncertainty.
 Only data pins are timed, because the reset net is buffered in layout. The
 ABC pass buffers the pipeline enable, which drives about 14,000 flops. It
 takes about five minutes and 0.8 GB. At full size (``LOG2_N = 14``) the
-unit is synthesized and timed only as part of the whole block by ``make
-synth-rd`` and ``make synth-cs``, whose figures are in the README.
+unit is synthesized and timed only as part of the whole block by
+``make synth-rd`` and ``make synth-cs``, whose figures are in the README.
 
 .. list-table:: ``make synth-fft`` at ``LOG2_N = 10``, commit ``7def1a6``
    :header-rows: 1
