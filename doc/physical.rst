@@ -177,12 +177,19 @@ units. The worst path into a unit starts at a port of the block and enters
 alone. The worst path between two units, from ``lip_csr`` into ``lip_seq``,
 has +1,041.7 ps.
 
-The split units now meet 3.0 ns at full size in the RD build, ``lip_spmul``
+The split units meet 3.0 ns at full size in the RD build, ``lip_spmul``
 at +1,018.5 ps, ``lip_out`` at +478.8 ps and ``lip_rcmc`` at +773.2 ps. The
 cuts are at existing registers and each unit is the same cycle for cycle
 (see "Unit layout"). The split CS geometry engines are in the CS build only,
-so they have not been synthesized at full size yet. ``make synth-phgen-cs``
-times one of them at +148.6 ps (119,573 cells).
+and the CS build has not been synthesized at full size since the split.
+``make synth-phgen-cs`` times one split CS geometry engine (119,573 cells,
+commit ``7def1a6``). With the port delays from a flip-flop clock pin it
+misses 3.0 ns by 448.7 ps. Every failing path starts at the ``log2_np``
+input and runs through the centroid rounding and bin arithmetic of
+``lip_phgen_geo`` into its multiplier operand register ``mul_a``, 2.49 ns of
+logic behind the 900 ps input budget. In the unit ``log2_np`` comes straight
+from a register of ``lip_phgen_cs``, so the budget is pessimistic for this
+port, but no exception covers it and the engine does not register it.
 
 The worst RD unit path is in ``lip_seq``, from the staging bank port
 (``job.stage``) into the completion record store, +226.9 ps. ``lip_seq`` has
@@ -364,7 +371,8 @@ The parts of the engine add up to 142,488 cells, because synthesis cannot
 optimize across the cuts. The power path of ``lip_out`` (65,010 cells) is
 two lanes of 26,036 cells and the range part of 14,830, and the RD
 ``lip_spmul`` (73,419 cells) is its spectrum store and control around two
-lanes of 37,242 cells. Every cut is at a register that was already there,
+lanes of 37,315 cells (``make pnr-synth PNR_UNIT=spmul_rd_lane``, commit
+``7def1a6``). Every cut is at a register that was already there,
 so the units are unchanged cycle for cycle. ``ingest_cs_chan`` reuses the
 wrapper of ``ingest_chan`` with ``BUILD`` set, and ``phgen_cs_tiles_high``
 the wrapper of ``phgen_cs_tiles`` with other slices (``PNR_WRAP_<part>`` in
@@ -470,7 +478,8 @@ ideal latency. OpenSTA adds the ideal latency of the reference pin to
 output delays but not to input delays, so with a latency every input would
 be early by that amount before the tree exists.
 The synthesis timing targets (``make synth``, ``make synth-ctl`` and the
-others) read the same file and have not been run since it changed.
+others) read the same file. The reduced-size targets were run again with it
+at commit ``7def1a6``, and ``make synth`` has not been run since it changed.
 
 This assumes that the SoC balances its clock tree across units, which is
 the usual practice. A unit whose own tree is shallow, such as
@@ -1009,6 +1018,8 @@ Not laid out
 
 The following have no finished layout. Cell counts are from the flow's own
 synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
+Those of ``seq``, ``spmul_lane`` and ``spmul_rd_lane`` were taken at commit
+``7def1a6``.
 
 * ``lip_seq`` on the final RTL of the job-queue change (34,925 cells, the
   slot parameter sets in a RAM). Its one attempt had not finished detailed
@@ -1017,10 +1028,10 @@ synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 * ``dce`` and ``rcmc_sum``, whose earlier attempts were stopped or killed
   out of memory in detailed routing.
 * ``phgen_geo`` (32,311 cells), ``fft_stage`` (33,774), ``ingest_chan``
-  (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,747), ``ct``
+  (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,533), ``ct``
   (45,917) and ``ingest_cs_chan`` (45,837), for lack of machine time.
 * The parts of the split RD ``lip_spmul``, power path and CS geometry
-  engine: ``spmul_rd_lane`` (37,242 cells),
+  engine: ``spmul_rd_lane`` (37,315 cells),
   ``out_power_lane`` (26,036), ``out_power_range`` (14,830),
   ``phgen_cs_seed`` (34,576), ``phgen_cs_tiles`` (34,635),
   ``phgen_cs_tiles_high`` (30,337) and ``phgen_cs_reduce`` (10,629). Each
