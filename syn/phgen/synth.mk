@@ -17,7 +17,7 @@ $(PHGEN_SYN_DIR)/lib/%.lib: $(PHGEN_SYN_LIB_DIR)/%.lib.gz
 	gunzip -c $< > $@
 
 # One run per unit, each through its layout wrapper, so that both flows
-# flatten its ports the same way
+# flatten its ports the same way. Both targets fail on negative slack.
 PHGEN_SYN_WRAPPERS := syn/pnr/wrap/lip_phgen_pnr.sv syn/pnr/wrap/lip_spmul_pnr.sv
 
 synth-phgen: $(PHGEN_SYN_LIBS)
@@ -31,6 +31,7 @@ synth-phgen: $(PHGEN_SYN_LIBS)
 		echo "lip_$$unit: $$(grep -m1 'worst slack' $$dir/timing.txt) ps," \
 			"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"; \
 	done
+	@! grep -h 'worst slack max -' $(foreach wrapper,$(PHGEN_SYN_WRAPPERS),$(PHGEN_SYN_DIR)/$(word 2,$(subst _, ,$(notdir $(wrapper))))/timing.txt)
 
 # One chirp scaling geometry engine of the CS build, through its layout
 # wrapper. The engine has no size parameter, and the LOG2_N that synth.tcl
@@ -43,4 +44,5 @@ synth-phgen-cs: $(PHGEN_SYN_LIBS)
 	$(PHGEN_SYN_ENV) SYN_DIR=$$dir SYN_TOP=lip_phgen_cs_geo_pnr \
 		sta -no_init -exit syn/phgen/sta.tcl > $$dir/timing.txt || exit 1; \
 	echo "lip_phgen_cs_geo: $$(grep -m1 'worst slack' $$dir/timing.txt) ps," \
-		"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"
+		"$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt) cells"; \
+	! grep -h 'worst slack max -' $$dir/timing.txt
