@@ -257,18 +257,14 @@ The work area is ``build/pnr/<unit>/``, and the flow's console output is in
 ``flow.log`` there.
 
 Several layouts can run side by side, each from its own clone of the tree
-and in its own work area. A layout of 15,000 to 30,000 cells stays near
-1 GB until detailed routing, where it grows to between 4 and 9 GB
-(4.5 GB for ``lip_route``, whose die is set by its pins, 5.3 GB for
-``lip_axi``, 5.0 GB for ``lip_csr`` and 8.8 GB for ``rcmc_sum``). While
-their detailed routing overlapped, the five layouts of this round held 14
-to 22 GB, well above the 12 GB planned for them, and the 24 GB machine ran
-out of memory several times. The kernel killed compiler processes of other
-builds five times and then the router of ``rcmc_sum``. No more than two layouts should be in detailed routing at a
-time beside other work, so the starts must be staggered by about the
-length of a routing step. Each openroad process also
-got only about a fifth of a core while five layouts and the other builds
-shared the machine.
+and in its own work area. A layout stays under 1 GB until detailed routing,
+where it grows to between 4.6 GB (``lip_route``, 4,143 cells) and 8.0 GB
+(``lip_csr``, 18,420 cells on a die sized by its pins), and earlier rounds
+saw 8.8 GB for ``rcmc_sum`` and more than 10.8 GB for ``lip_seq``. Three
+layouts with two router threads each fit in 24 GB beside test builds, when
+a new one is started only while 10 GB are free. Five at once ran the
+machine out of memory in an earlier round, and the kernel killed the router
+of ``rcmc_sum``.
 
 Datapath units are laid out at a reduced line length, because their RAMs
 grow with ``LOG2_N`` while their logic hardly changes. The control units
@@ -289,6 +285,9 @@ run at full size.
    * - ``route``
      - (none)
      - 2 %
+   * - ``phgen_cs_reduce``
+     - (none)
+     - 30 %
    * - ``ingest``, ``ct``, ``dce``, ``spmul`` and their parts
      - 10
      - 45 %
@@ -393,7 +392,8 @@ netlist.
 Units with a wide boundary are limited by their pins, not by their cells.
 ``lip_csr`` has about 2,900 ports for about 14,000 cells, and at 35 %
 utilization the die edge has no room for them, which is why it runs at 20 %.
-``lip_route`` has about 3,400 ports for 1,500 cells and runs at 2 %.
+``lip_route`` has about 3,400 ports for 1,500 cells and runs at 2 %, and
+``phgen_cs_reduce`` has 3,151 ports for 10,600 cells and runs at 30 %.
 
 Each corner check uses its own libraries. Setup is repaired at the slow
 corner (``CORNER = WC``), and both setup and hold are checked at the slow and
@@ -479,7 +479,8 @@ output delays but not to input delays, so with a latency every input would
 be early by that amount before the tree exists.
 The synthesis timing targets (``make synth``, ``make synth-ctl`` and the
 others) read the same file. The reduced-size targets were run again with it
-at commit ``7def1a6``, and ``make synth`` has not been run since it changed.
+at commit ``7def1a6``, and ``make synth-rd`` on the current RTL. ``make
+synth-cs`` has not been run with it.
 
 This assumes that the SoC balances its clock tree across units, which is
 the usual practice. A unit whose own tree is shallow, such as
@@ -492,52 +493,12 @@ One latency cannot follow the tree from one corner to the other, because
 the insertion delay at WC is about 1.5 times that at BC. At BC a register
 early in the tree launched its output some 20 to 50 ps before the virtual
 clock's edge, so every output driven straight from a register needed hold
-buffers, and ``lip_csr`` took 1,665 of them and still missed BC hold after
-routing (see "Layout results"). ``make pnr-ports`` times a finished layout
-again in OpenSTA with its extracted parasitics, changing only the port
-constraints. On the ``csr`` and ``route`` layouts of that round it printed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Ports timed against
-     - Setup WC, BC (ps)
-     - Hold WC, BC (ps)
-     - Hold endpoints failing at BC
-   * - ``csr``
-     - ``vclk`` at 215 ps
-     - +144.4, +624.4
-     - +109.7, -18.3
-     - 469
-   * - ``csr``
-     - first flop by name (``ch_enable[0]``, 188.1 ps at WC, 115.1 ps at BC)
-     - +144.4, +624.4
-     - +86.9, +53.4
-     - 0
-   * - ``csr``
-     - earliest flop for inputs, latest for outputs
-     - +171.2, +645.0
-     - +80.4, +51.7
-     - 0
-   * - ``route``
-     - ``vclk`` at 215 ps
-     - +812.9, +996.6
-     - +109.9, +15.9
-     - 0
-   * - ``route``
-     - any of its flops (all within 0.3 ps)
-     - +812.9, +996.6
-     - +100.0, +53.3
-     - 0
-
-The third ``csr`` row is the bound for a neighbour anywhere on the unit's
-tree. These netlists still carry the hold buffers inserted against
-``vclk``, which flatters the reference-pin rows, but the outputs keep more
-than 50 ps at BC against any flop of the unit, where ``vclk`` left them
-18.3 ps short. The synthesis netlist and the placed database of ``csr``
-give the same slack at both corners with either constraint, because the
-clock is ideal there.
+buffers. ``lip_csr`` took 3,204 of them and ``lip_axi`` 4,133, where they
+need none and 522 now (see "Layout results"). ``make pnr-ports`` times a
+finished layout again in OpenSTA with its extracted parasitics, changing
+only the port constraints, and its figures for this round's layouts are
+under "Layout results". Each of its modes is a run of its own, because
+OpenSTA 3.1 crashes when port delays with a reference pin are removed.
 
 There is no timing exception in the layout runs. The only one anywhere is
 the ``rst_n`` false path of the whole-block check described above.
@@ -756,72 +717,14 @@ Results
 Layout results
 ~~~~~~~~~~~~~~
 
-The latest round ran ``csr`` and ``axi`` side by side on the tree of commit
-``d07d5fd``, with the ports still against the virtual clock at 215 ps and
-hold repaired with a 50 ps margin, which that commit set because the
-``csr`` layout below had lost 38 ps of BC hold after detailed routing. Each
-ran from its own clone on five cores (``PNR_CORES=3``) beside test builds
-held to the other three. Every figure was printed by
-``make pnr PNR_UNIT=<unit>``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``PNR_UNIT``
-     - ``LOG2_N``
-     - Cells
-     - Hold buffers
-     - Macros
-     - Setup WC, BC (ps)
-     - Hold WC, BC (ps)
-     - Router violations
-     - Wall time
-     - Peak memory
-     - Result
-   * - ``csr``
-     - 14
-     - 21,606
-     - 3,204
-     - 0
-     - +120.8, +619.3
-     - +109.7, +10.1
-     - 0
-     - 108 min
-     - 9.2 GB
-     - passed
-   * - ``axi``
-     - (none)
-     - 21,141
-     - 4,133
-     - 5
-     - +600.4, +850.7
-     - +100.1, +16.0
-     - 0
-     - 95 min
-     - 7.5 GB
-     - passed
-
-Both units now have a clean layout, ``csr`` at its second finished attempt,
-but the margin bought it with hold buffers. ``csr`` took 1,825 of them
-after clock tree synthesis and 1,379 after global routing, against 1,665 in
-all at 20 ps, and routing still took some 40 ps of the margin at BC. In
-``axi`` the 1,955 inserted after clock tree synthesis sit on the address
-pins of the write-tracking register files in ``lip_axi_resp``, which is
-skew inside the unit (the repair started at -58.6 ps), and most of the
-2,178 after global routing on the outputs ``m_axi_wdata`` and
-``rd_ct_r_data``, 512 bits driven straight from registers. Those output
-buffers are what the virtual clock costs, and the reference-pin
-constraints of "Constraints" remove them. With those constraints the
-margin is back at 20 ps, because launch and capture now sit on the same
-tree and the clock wires that routing shortens move both. No layout has
-run with them yet.
-
-The round before ran three layouts side by side, ``route``, ``csr`` and
-``seq``, on the tree of commit ``6df6fad`` (the final RTL of the job-queue
-change, with hold repair at a 20 ps margin through ``HOLD_SLACK_MARGIN``),
-each from its own clone, pinned to six cores at a lower priority than the
-test builds that shared the machine. Every figure was printed by
-``make pnr PNR_UNIT=<unit>``.
+Every layout below ran under the constraints of "Constraints", with hold
+repaired to a 20 ps margin. Each ran from its own clone of the tree, at most
+three at a time with two router threads each (``PNR_CORES=2``) on six cores,
+beside test and synthesis builds held to the other two. ``route`` ran on
+the tree of commit ``17c725a`` and the others on ``269c3b9``, which adds
+only the utilization of ``phgen_cs_reduce``. Later commits change no RTL
+that these layouts read, since the flow leaves out checker and bind files.
+Every figure was printed by ``make pnr PNR_UNIT=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -839,203 +742,178 @@ test builds that shared the machine. Every figure was printed by
      - Result
    * - ``route``
      - (none)
-     - 4,311
-     - 168
+     - 4,143
      - 0
-     - +812.9, +996.6
-     - +109.9, +15.9
      - 0
-     - 117 min
-     - 4.7 GB
+     - +880.1, +1,016.9
+     - +100.2, +54.4
+     - 0
+     - 30 min
+     - 4.6 GB
      - passed
-   * - ``csr``
-     - 14
-     - 20,067
-     - 1,665
-     - 0
-     - +144.4, +624.4
-     - +109.7, -18.3 (total -2,591.1)
-     - 0
-     - 204 min
-     - 8.3 GB
-     - failed on BC hold
-
-The margin fixed ``route``, whose outputs now keep 15.9 ps of hold at BC
-after routing. ``csr`` failed on the same kind of path with a far larger
-gap. Its worst paths at BC run from a register straight to an output
-(``job_copy_data[56]`` is the worst). The clock reaches that register at
-110 ps and its output changes at 197 ps, while the far side holds until the
-virtual clock's 215 ps. The repair after global routing reported +20.0 ps
-worst hold with 1,261 buffers, and after detailed routing BC was 38 ps
-short of that. A drop that large is more than the wires explain (``route``
-lost about 4 ps), so the repair is likely to have judged those outputs at
-one corner only. The 1,665 hold buffers are nearly all on the outputs
-``ingest_cfg``, ``job_stage`` and ``job_copy_data``. ``seq`` was still in
-its first detailed-routing optimization pass with 6,905 violations left
-when this document was written, with its router at 10.8 GB.
-
-An earlier round ran five layouts side by side, each from its own clone of the
-tree, with the constraints above and the flow's default repair cap.
-``route``, ``csr``, ``axi`` and ``dce`` ran on the tree of commit
-``9ea4ea4``, which has the constraints above and the RTL before the job
-descriptor change, and ``rcmc_sum`` on ``2fa1459``, which adds only the new
-wrappers and the report changes to that tree. Every finished figure below was printed by
-``make pnr PNR_UNIT=<unit>``. The runs shared an eight-core machine with
-test builds and synthesis runs, pinned to six cores, and each openroad
-process got about a fifth of a core for most of the run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``PNR_UNIT``
-     - ``LOG2_N``
-     - Cells
-     - Hold buffers
-     - Macros
-     - Setup WC, BC (ps)
-     - Hold WC, BC (ps)
-     - Router violations
-     - Wall time
-     - Peak memory
-     - Printed by
-   * - ``route``
+   * - ``phgen_cs_reduce``
      - (none)
-     - 4,280
-     - 137
+     - 14,863
+     - 13
      - 0
-     - +812.9, +996.7
-     - +110.0, -1.6
+     - +1,276.4, +1,685.8
+     - +60.2, +28.1
      - 0
-     - 186 min
-     - 4.4 GB
-     - ``make pnr PNR_UNIT=route``
-
-``route`` failed the check by 1.6 ps of hold at BC (total -3.0 ps), on the
-output ``ct_wr_valid``. Its tree is 32 ps deep at BC, so every output that
-leaves a register needs some 135 ps of buffers against the virtual clock,
-and the flow's hold repair after global routing left the worst of them at
-+8.1 ps with estimated wires. The routed wires took 9.7 ps of that. Every
-net is routed with no router violation, and setup has more than 800 ps at
-both corners. The cause is in the flow settings. Hold is repaired with zero
-margin while the routed parasitics are not yet known, and a hold margin of
-some 20 ps (``HOLD_SLACK_MARGIN``) would cover the difference. That change
-has not been run, because a second layout of ``lip_route`` takes three
-hours.
-
-The other four layouts have no result. ``csr`` and ``axi`` were stopped
-in the first pass of detailed routing (at 20 % and 60 % of it, after about
-four hours), because they could not have finished in the machine time left,
-and ``dce`` was stopped in the same pass for the same reason.
-``rcmc_sum`` failed when the kernel killed its detailed router (8.9 GB)
-with the machine out of memory. The
-figures below come from the flow's metrics after global routing
-(``5_1_grt.json`` in the work area, worst of both corners, with estimated
-wires) and from the router's log. They are not printed by ``make pnr``.
-``csr`` and ``axi`` left global routing with a few picoseconds of hold
-missing, and ``route`` shows that routing can take another 10 ps, so both
-are likely to end as ``route`` did.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``PNR_UNIT``
-     - ``LOG2_N``
-     - Last step
-     - Cells after global routing
-     - Hold buffers
-     - Macros
-     - Worst setup, hold after global routing (ps)
-     - Detailed routing
-   * - ``csr``
-     - 14
-     - stopped in detailed routing
-     - 20,425
-     - 3,062
-     - 0
-     - +10.4, -0.4
-     - first pass, 0 violations
-   * - ``axi``
-     - (none)
-     - stopped in detailed routing
-     - 17,723
-     - 715
-     - 5
-     - +615.2, -4.4
-     - first pass, 1,476 violations
-   * - ``dce``
+     - 45 min
+     - 6.0 GB
+     - passed
+   * - ``out_power_range``
      - 10
-     - stopped in detailed routing
-     - 28,016
-     - 61
+     - 16,752
+     - 58
      - 8
-     - +1,233.4, +10.8
-     - first pass, 0 violations
-   * - ``rcmc_sum``
-     - (none)
-     - stopped in detailed routing
-     - 31,753
-     - 62
+     - +499.9, +972.2
+     - +22.2, +20.6
      - 0
-     - +728.9, +0.1
-     - killed out of memory in the third pass, after 7,825 and 677 violations
+     - 67 min
+     - 6.1 GB
+     - passed
+   * - ``axi``
+     - (none)
+     - 17,531
+     - 522
+     - 5
+     - +684.8, +924.4
+     - +61.0, +19.9
+     - 0
+     - 87 min
+     - 6.7 GB
+     - passed
+   * - ``csr``
+     - 14
+     - 18,420
+     - 0
+     - 0
+     - +112.3, +622.5
+     - +82.0, +53.2
+     - 0
+     - 112 min
+     - 8.0 GB
+     - passed
 
+``phgen_cs_reduce`` first stopped in pin placement at 45 % utilization. Its
+3,151 ports need a die perimeter of 303 µm and 45 % gives 263 µm, so it
+runs at 30 %.
+``out_power_lane`` was held for 48.5 minutes at the end of global routing,
+to keep memory for ``csr`` and for the timing of the linked block in
+``make synth-rd``, and had not finished detailed routing when the round
+closed.
 
-Hold buffers
-~~~~~~~~~~~~
+Timing the ports from the clock tree removed nearly all hold repair.
+``route`` needs no hold buffer at all, where the virtual clock cost it 168,
+and ``axi`` needs 522 where it needed 4,133. Every one of those 522 sits on
+an address, data or enable pin of the register-file macros in
+``lip_axi_resp`` (the write tracking and the read address store). The
+macros' clock pins are reached later than the flops that drive them, so
+this is skew inside the unit, and the repair after clock tree synthesis
+started at -59.7 ps on 126 such pins. ``phgen_cs_reduce`` and
+``out_power_range`` need 13 and 58.
+``csr`` needs none either, where it took 3,204 under the virtual clock with
+a 50 ps margin, and falls from 21,606 to 18,420 cells.
 
-The port constraints took most of the hold repair away. ``lip_axi`` needed
-8,931 hold buffers against the ideal clock and needs 715 now, and
-``lip_dce`` and ``rcmc_sum`` need about 60 each. Three units still need
-more than a hundred:
+``make pnr-ports`` times a finished layout again with its extracted
+parasitics, changing only the port constraints. On the layouts of this
+round it printed the figures below. The constraints as written and the
+first flop give the same slack, as they should, and the split row is the
+bound for a neighbour anywhere on the unit's clock tree. Against the
+virtual clock 215 ps late, which the earlier rounds used, outputs driven
+from registers early in the tree miss hold at BC, which is where those
+rounds spent their hold buffers.
 
-* ``lip_csr`` took 3,062, nearly all on the outputs ``job_stage`` and
-  ``ingest_cfg``. These are some 1,750 bits of staging bank and ingest
-  configuration, each driven straight from a register. At BC the earliest
-  of those registers sees the clock at 146 ps, and with its clock-to-output
-  delay the output changes about 24 ps before the far side stops holding
-  (the repair started at -23.7 ps on 1,758 endpoints). This is an RTL
-  question more than a constraint one. The job-queue change replaces the
-  whole-bank ``job_stage`` port with the few fields that SUBMIT checks and
-  a row port for the slot copy (``job_copy_row`` and ``job_copy_data``),
-  which removes about 1,200 of those outputs. That ``lip_csr`` has not been
-  laid out yet.
-* ``lip_axi`` took 715 (148 after clock tree synthesis and 567 after global
-  routing). They sit on the W data and AR and AW fields of ``m_axi_*``
-  and the read data to ``lip_ct``, which leave registers early in the tree,
-  and on the address pins of the write-tracking register files in
-  ``lip_axi_resp``, whose clock pins are late in the tree. The first group
-  is the constraint effect described above, and the second is skew inside
-  the unit.
-* ``lip_route`` took 137, one chain on each of its registered outputs,
-  because its own tree is six times shallower than the figure.
+.. list-table::
+   :header-rows: 1
 
-A constraint that follows the tree at each corner removes the first kind,
-which is why the ports are now timed from a flop's clock pin (see
-"Constraints"). The second kind stays, since it is skew inside a unit.
+   * - Unit
+     - Ports timed against
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Hold endpoints failing at BC
+   * - ``route``
+     - first flop by name, as written
+     - +880.1, +1,016.9
+     - +100.2, +54.4
+     - 0
+   * - ``route``
+     - earliest flop for inputs, latest for outputs (33.0 ps apart by
+       0.3 ps at BC)
+     - +880.4, +1,017.2
+     - +99.9, +54.4
+     - 0
+   * - ``route``
+     - ``vclk`` at 215 ps
+     - +880.1, +1,016.9
+     - -26.5, -120.4
+     - 493
+   * - ``axi``
+     - first flop by name, as written
+     - +684.8, +924.4
+     - +61.0, +19.9
+     - 0
+   * - ``axi``
+     - earliest flop for inputs, latest for outputs (126.8 and 150.2 ps
+       at BC)
+     - +707.2, +947.8
+     - +61.6, +17.0
+     - 0
+   * - ``axi``
+     - ``vclk`` at 215 ps
+     - +684.8, +924.4
+     - +69.4, -31.3
+     - 711
+   * - ``csr``
+     - first flop by name, as written (``ch_enable[0]``, 116.3 ps at BC)
+     - +112.3, +622.5
+     - +82.0, +53.2
+     - 0
+   * - ``csr``
+     - earliest flop for inputs, latest for outputs (105.7 and 122.0 ps
+       at BC)
+     - +130.1, +638.9
+     - +72.9, +45.4
+     - 0
+   * - ``csr``
+     - ``vclk`` at 215 ps
+     - +112.3, +622.5
+     - +88.8, -49.8
+     - 576
+
+Earlier rounds ran under the virtual clock. The last of them passed
+``route`` (4,311 cells, 168 hold buffers), ``csr`` (21,606 cells, 3,204 hold
+buffers) and ``axi`` (21,141 cells, 4,133 hold buffers), the last two only
+after the hold margin was raised to 50 ps, and those buffers sat mostly on
+outputs driven straight from registers. ``csr`` at a 20 ps margin had
+failed BC hold by 18.3 ps after routing. Those rounds also stopped
+``seq``, ``dce``, ``csr`` and ``axi`` in detailed routing for lack of machine
+time and lost ``rcmc_sum`` when the kernel killed its router with the
+machine out of memory.
 
 Not laid out
 ~~~~~~~~~~~~
 
-The following have no finished layout. Cell counts are from the flow's own
-synthesis step (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
-Those of ``seq``, ``spmul_lane`` and ``spmul_rd_lane`` were taken at commit
-``7def1a6``.
+The following have no layout under the current constraints, for lack of
+machine time. A layout of 30,000 to 46,000 cells takes one to two hours
+and 6 to 11 GB beside other work, and three fit in the machine at once.
+Cell counts are from the flow's own synthesis step
+(``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
-* ``lip_seq`` on the final RTL of the job-queue change (34,925 cells, the
-  slot parameter sets in a RAM). Its one attempt had not finished detailed
-  routing (router at 10.8 GB) when the machine was needed, so it measured
-  nothing.
-* ``dce`` and ``rcmc_sum``, whose earlier attempts were stopped or killed
-  out of memory in detailed routing.
-* ``phgen_geo`` (32,311 cells), ``fft_stage`` (33,774), ``ingest_chan``
-  (35,118), ``rcmc_mul`` (35,563), ``spmul_lane`` (35,533), ``ct``
-  (45,917) and ``ingest_cs_chan`` (45,837), for lack of machine time.
-* The parts of the split RD ``lip_spmul``, power path and CS geometry
-  engine: ``spmul_rd_lane`` (37,315 cells),
-  ``out_power_lane`` (26,036), ``out_power_range`` (14,830),
-  ``phgen_cs_seed`` (34,576), ``phgen_cs_tiles`` (34,635),
-  ``phgen_cs_tiles_high`` (30,337) and ``phgen_cs_reduce`` (10,629). Each
-  is synthesized by the flow (``make pnr-synth``) and none is laid out.
+* ``seq`` (34,925 cells, the slot parameter sets in a RAM), whose one
+  earlier attempt had not finished detailed routing (router at 10.8 GB).
+* ``dce`` (28,016 cells after global routing in an earlier round) and
+  ``rcmc_sum`` (31,753), whose earlier attempts were stopped or killed out
+  of memory in detailed routing.
+* ``phgen_cs_tiles_high`` (30,337), ``phgen_geo`` (32,311), ``fft_stage``
+  (33,774), ``phgen_cs_seed`` (34,576), ``phgen_cs_tiles`` (34,635),
+  ``ingest_chan`` (35,118), ``rcmc_mul`` (35,563), ``ingest_cs_chan``
+  (45,837) and ``ct`` (45,917).
+* ``spmul_lane`` (35,533) and ``spmul_rd_lane`` (37,315), the
+  two settings of the one multiply lane of ``lip_spmul``.
+* ``out_power_lane`` (26,036), whose layout in this round had not finished
+  detailed routing when the round closed, so it measured nothing.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   each above 100,000 cells at every size (246,660, 371,075, 315,509 and
   101,500 cells in ``make synth-rd SYNTH_LOG2_N=8``). Their parts above
@@ -1044,6 +922,3 @@ Those of ``seq``, ``spmul_lane`` and ``spmul_rd_lane`` were taken at commit
   ``lip_phgen``, and the packing and writer of ``lip_out``.
 * ``lip_ingest`` as a whole, which is two channels of 35,118 cells in the RD
   build. One channel stands for both.
-* ``route``, ``csr`` and ``axi`` have passing layouts, but under the
-  virtual-clock constraints. None of the three has been laid out with the
-  reference-pin constraints that the tree now holds.

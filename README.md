@@ -254,6 +254,7 @@ RD build, top level:
 | `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | 107 checks passed; the ended job's slot taken by the SUBMIT | |
 | `test-top-nine_records` | eight jobs queued, one CMD write with SUBMIT, ABORT0 and ABORT1 whose request cycle is the cycle the active job ends | nine records in one cycle in the specified order, the new job in the ended job's slot, none lost (154 checks) | |
 | `test-top-record_full` | records left unread until SUBMIT is refused, then DONE_POP and the same SUBMIT | RECORD_FULL with the queue unchanged, then accepted (94 checks) | |
+| `test-top-soak` | 2 million cycles of SUBMIT, UPDATE, RESUME, ABORT, STEP and DONE_POP at random times on 256 x 256 jobs of both channels, every record and refusal predicted by a firmware model of the queue from the interface specification | 148 SUBMITs, 70 accepted (36 QUEUE_FULL, 42 RECORD_FULL), 70 records with none lost or repeated (6 clean with their images bit-exact, 55 removed, 9 stopped), queue drained, 6,930 checks | |
 | `test-top-submit_empty` | SUBMIT into an empty queue, and the first SUBMIT after a block reset with stale rows in the slot RAM; SUBMIT in the first cycle after reset | the first pass runs on the new set, every pass of the 256 x 256 job bit-exact; the first-cycle SUBMIT is rejected because reset clears the staging bank (115 checks) | |
 | `test-top-update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after a pass-start load grant, each followed at once by staging writes for another job; the tries aimed at the grant cycle run the pass before it on memory timing restarted from one seed | each pass on the set the cut-off rule gives, output pass equal to the model; the grant cycle hit on the second try aimed at it (125 checks) | |
 | `test-top-abort_load` | ABORT0 in every cycle from one before a first-load grant to G + 28 | one ABORTED record and no AR or AW each time; the queue usable after (472 checks) | |
@@ -292,6 +293,7 @@ CS build, top level:
 | `test-top-cs_abort_passes` | ABORT0 in T, S1, S2 and S3, each with a channel 1 CS job queued behind | every channel 0 job aborted; every channel 1 job bit-exact | |
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
 | `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
+| `test-top-cs_soak` | the random job-queue run of `test-top-soak` on the CS build | 111 SUBMITs, 57 accepted (21 QUEUE_FULL, 33 RECORD_FULL), 57 records with none lost or repeated (8 clean and bit-exact, 38 removed, 11 stopped), 6,601 checks | |
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 129 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
 | `test-top-cs_update_start`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap`, `test-top-cs_job_end` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build, `test-top-cs_job_end` included | |
 | `test-top-cs_nine_records`, `test-top-cs_record_full`, `test-top-cs_submit_empty`, `test-top-cs_abort_load`, `test-top-cs_copy_wait`, `test-top-cs_reset_copy` | the job-queue tests above in the CS build | as in the RD build (154, 94, 108, 472, 46 and 40 checks) | |
@@ -355,21 +357,26 @@ timed from a flip-flop clock pin, and the CS build has not been run again
 | whole block, linked | 1,650,996 cells, 511 macros | +315.0 ps | 1,657,871 cells, 431 macros | +308.9 ps |
 | worst path into any unit from another unit or a port | | +556.7 ps (a port into `lip_csr`) | | +1,002.4 ps (`lip_csr` into `lip_seq`) |
 
-Every unit of both builds meets 3.0 ns alone and linked, and so does every
-path between units.
+Every RD unit meets 3.0 ns alone and linked on the current RTL, and so does
+every path between units. The CS build met it on the earlier RTL.
 
-Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners;
-details, the hold buffers and the units not laid out in
-`doc/physical.rst`). These ran with the ports against a virtual clock
-215 ps late, `route` with hold repaired to a 20 ps margin and `csr` and
-`axi` to 50 ps. The tree now times the ports from a flop's clock pin with a
-20 ps margin, and no layout has run with that yet.
+Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
+ports timed from the clock pin of the unit's first flip-flop, hold repaired
+to a 20 ps margin; details, the hold buffers and the units not laid out in
+`doc/physical.rst`):
 
 | `PNR_UNIT` | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `route` | (none) | 4,311 | 168 | 0 | +812.9, +996.6 ps | +109.9, +15.9 ps | 0 | 117 min | 4.7 GB | passed |
-| `csr` | 14 | 21,606 | 3,204 | 0 | +120.8, +619.3 ps | +109.7, +10.1 ps | 0 | 108 min | 9.2 GB | passed |
-| `axi` | (none) | 21,141 | 4,133 | 5 | +600.4, +850.7 ps | +100.1, +16.0 ps | 0 | 95 min | 7.5 GB | passed |
+| `route` | (none) | 4,143 | 0 | 0 | +880.1, +1,016.9 ps | +100.2, +54.4 ps | 0 | 30 min | 4.6 GB | passed |
+| `phgen_cs_reduce` | (none) | 14,863 | 13 | 0 | +1,276.4, +1,685.8 ps | +60.2, +28.1 ps | 0 | 45 min | 6.0 GB | passed |
+| `out_power_range` | 10 | 16,752 | 58 | 8 | +499.9, +972.2 ps | +22.2, +20.6 ps | 0 | 67 min | 6.1 GB | passed |
+| `axi` | (none) | 17,531 | 522 | 5 | +684.8, +924.4 ps | +61.0, +19.9 ps | 0 | 87 min | 6.7 GB | passed |
+| `csr` | 14 | 18,420 | 0 | 0 | +112.3, +622.5 ps | +82.0, +53.2 ps | 0 | 112 min | 8.0 GB | passed |
+
+Under the earlier virtual-clock port constraints `route`, `csr` and `axi`
+needed 168, 3,204 and 4,133 hold buffers. The 522 left in `axi` all sit on
+the pins of its register-file macros, whose clock arrives later than that of
+the flops driving them.
 
 Planted bugs (`make mutants`, deliberate test bugs): the table holds 53 rows
 drawn over every unit, 30 from the first draw, 10 (M31 to M40) from the new
@@ -417,30 +424,28 @@ in the RTL. The release work (a clean layout of every unit under the
 current constraints, and the gate-level runs on the final RTL) is not
 finished, so this tree is not a release.
 
-- Layout. `route`, `csr` and `axi` have passing layouts, made under the
-  earlier virtual-clock port constraints. Against that clock every output
-  driven straight from a register needed hold buffers at BC, so `csr` took
-  3,204 and `axi` 4,133, most on such outputs and, in `axi`, on the address
-  pins of its write-tracking register files (skew inside the unit). The
-  ports are now timed from a flop's clock pin. `make pnr-ports` on the
-  earlier `csr` layout, whose outputs still carry the buffers added against
-  the virtual clock, gives every output more than 50 ps of BC hold that
-  way, but no layout has run with these constraints. `seq` has no
-  finished layout (its one attempt was stopped in detailed routing), nor
-  have `dce` and `rcmc_sum` (stopped or killed out of memory in earlier
-  rounds). `phgen_geo`, `fft_stage`, `ingest_chan`, `rcmc_mul`,
-  `spmul_lane`, `ct` and `ingest_cs_chan` (32,311 to 45,917 cells), and the
-  parts of the split RD `lip_spmul`, power path and CS geometry engine
-  (`spmul_rd_lane`, `out_power_lane`, `out_power_range`, `phgen_cs_seed`,
-  `phgen_cs_tiles`, `phgen_cs_tiles_high`, `phgen_cs_reduce`, 10,629 to
-  37,242 cells) are synthesized for layout and have not been laid out for
-  lack of machine time. A detailed router of `csr` or `seq` holds 8 to
-  11 GB, so no more than two layouts fit beside a CI run in 24 GB.
-- Full-size synthesis (`make synth-rd`, `make synth-cs`) has not been run
-  again since the RD `lip_spmul`, the power path of `lip_out` and the CS
-  geometry engines were split into modules for layout. The splits keep
-  every register in place and the tests pass unchanged, and the split CS
-  geometry engine meets 3.0 ns in `make synth-phgen-cs` (+148.6 ps).
+- Layout. `route`, `csr`, `axi`, `phgen_cs_reduce` and `out_power_range`
+  have passing layouts under the current constraints. The other units and
+  parts of both builds have none, for lack of machine time:
+  `out_power_lane` (its layout had not finished routing when the round
+  closed), `seq`, `dce`, `ct`, `rcmc_sum`, `rcmc_mul`, `fft_stage`,
+  `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`, `phgen_cs_tiles_high`,
+  `ingest_chan`, `ingest_cs_chan`, `spmul_lane` and `spmul_rd_lane`
+  (26,000 to 46,000 cells each, see `doc/physical.rst`). A layout of that
+  size takes one to two hours and 6 to 11 GB here, and three fit in the
+  machine at once.
+- Full-size synthesis. `make synth-rd` ran on the current RTL and every RD
+  unit meets 3.0 ns alone and linked. `make synth-cs` has not been run since
+  the units were split for layout and the ports were timed from a flip-flop
+  clock pin, so its columns in the table are from the earlier RTL.
+  `make synth-phgen-cs`, which times one split CS geometry engine alone,
+  misses 3.0 ns by 448.7 ps. Every failing path starts at the engine's
+  `log2_np` input, which the 900 ps input budget treats as late although
+  in `lip_phgen_cs` it comes straight from a register, and runs through the
+  centroid and bin arithmetic of `lip_phgen_geo` into its multiplier operand
+  register. Registering `log2_np` inside the engine, or an exception with
+  its reason, is still to be done, and `phgen_geo` will meet the same path
+  in its layout.
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage` only, because it takes the two twiddle tables of 256 x 32
   bits for memories.
@@ -457,8 +462,10 @@ finished, so this tree is not a release.
   `lip_rcmc` (371,317 cells) and `lip_phgen` (315,731) have not been run on
   gates for lack of a memory window next to the layouts, since each needs
   about 5 GB (see `doc/physical.rst`). `lip_spmul`, a gate unit of
-  `make gls-top-chain`, has been split into lane modules since that run,
-  which has not been made again.
+  `make gls-top-chain`, has been given a new multiply lane module since
+  that run (cycle-exact, shown equal to the old one over 50 million random
+  cycles in a side-by-side simulation not kept in the tree), and neither
+  gate-level run has been made again on the current RTL.
 - CI time on two cores is 91 minutes (5,454 s on an otherwise idle
   machine, see "CI time"), 54 s over the 90 aimed at and inside the
   120-minute limit. The parts that cost most are the top-level tests
@@ -508,6 +515,17 @@ finished, so this tree is not a release.
   queue cannot be followed by an accepted SUBMIT in the first cycle after
   reset at the ports, because reset clears the staging bank, so that cycle
   is tested at the unit level (`test-seq`) and the ports see the rejection.
+- The soak tests (`test-top-soak`, `test-top-cs_soak`) send ABORT and
+  UPDATE only where no job can end before the request takes effect, so that
+  the record order is fixed, and never ABORT a job in its last pass or
+  UPDATE a running job that is not held. The order of records when ABORT
+  cancels a load while jobs of the same channel are queued is specified but
+  aimed at by no top-level test (`test-top-abort_load` has one job per
+  channel). The soak tests reach few clean job ends (6 and 8), because most
+  of their jobs are aborted inside the time CI allows.
+- No test measures a pass's rate while both digitizers stream at full rate.
+  The pass rates of "Measured results" are taken with ingest idle, and
+  ingest has priority on the memory port.
 - The read value of the write-only registers (`CMD`, `DONE_POP`) is not
   given by the interface specification, so `test-top-regmap` checks only
   their addresses.
