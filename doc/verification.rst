@@ -671,8 +671,8 @@ The table above is from an earlier run with every simulation instrumented,
 before the job-queue change added cover points and lines. CI's own
 configuration, with plain top-level testbenches and
 ``test-top-cov-abort_reads`` instrumented, ran end to end in the eight-core
-``.ci/run`` of the README's "CI time": 97 of 97 cover points, 4,363 of
-4,372 lines and 1,780 of 1,780 branches. The nine lines it never ran are
+``.ci/run`` of commit ``2ff6055``: 97 of 97 cover points, 4,338 of 4,347
+lines and 1,765 of 1,765 branches. The nine lines it never ran are
 listed in the README's known issues.
 
 Top-level tests in the run, all passed: ``abort_reads``, ``read_error``,

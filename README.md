@@ -180,7 +180,10 @@ cores (`taskset -c 0,1`) on an otherwise idle eight-core machine, passed in
 5,454 s (91 minutes), 180.3 CPU minutes. The same run on all eight cores of
 the idle machine passed in 1,569 s (26 minutes, commit `c71fa66`, whose
 checked content is the same, as the later commits change only the README
-and `doc/`). `make ci` prints a line `ci part <name>: <wall> s wall, <user>
+and `doc/`). The last `.ci/run`, of commit `2ff6055` with the soak
+tests and the merged multiply lane, passed in 1,786 s on all eight cores
+while a layout and a synthesis timing run shared the machine, and has not
+been timed on two cores. `make ci` prints a line `ci part <name>: <wall> s wall, <user>
 s user, <sys> s sys` as each part ends, and every top-level test prints the
 same figures for itself. The parts of the checks make overlap in time, so
 only their CPU times add up.
@@ -412,7 +415,7 @@ that each proof fails on one planted one-line fault (21 rows, all caught
 when last run).
 
 Coverage (`make coverage`, in CI, `doc/verification.rst`): the `.ci/run`
-under "CI time" printed 4,363 of 4,372 lines (99.8 %), 1,780 of 1,780
+of commit `2ff6055` printed 4,338 of 4,347 lines (99.8 %), 1,765 of 1,765
 branches and 97 of 97 cover points from CI's own instrumented run, after the
 listed exclusions. The lines never run are two in `lip_seq` and seven in
 `lip_phgen` (see the known issues).
@@ -470,7 +473,9 @@ finished, so this tree is not a release.
   machine, see "CI time"), 54 s over the 90 aimed at and inside the
   120-minute limit. The parts that cost most are the top-level tests
   (74.6 CPU minutes, 45.3 of them the five long runs) and the planted-bug
-  rows (43.1).
+  rows (43.1). The two soak tests were added after that measurement and
+  took 191 CPU seconds together in the last run, so a two-core run is now
+  likely a few minutes longer. It has not been measured again.
 - Coverage. CI's instrumented run leaves nine lines unrun. Line 63 of
   `lip_seq.sv` is the `default` arm of `next_pass`, whose other arms are
   excluded because Verilator 5.052 leaves the counter of a case arm that
