@@ -795,14 +795,24 @@ Every figure was printed by ``make pnr PNR_UNIT=<unit>``.
      - 112 min
      - 8.0 GB
      - passed
+   * - ``out_power_lane``
+     - (none)
+     - 26,479
+     - 35
+     - 0
+     - +603.8, +1,382.0
+     - +48.8, +24.9
+     - 0
+     - 151 min, 103 of them running
+     - 8.4 GB
+     - passed
 
 ``phgen_cs_reduce`` first stopped in pin placement at 45 % utilization. Its
 3,151 ports need a die perimeter of 303 µm and 45 % gives 263 µm, so it
 runs at 30 %.
 ``out_power_lane`` was held for 48.5 minutes at the end of global routing,
 to keep memory for ``csr`` and for the timing of the linked block in
-``make synth-rd``, and had not finished detailed routing when the round
-closed.
+``make synth-rd``, so 103 minutes of its wall time were running.
 
 Timing the ports from the clock tree removed nearly all hold repair.
 ``route`` needs no hold buffer at all, where the virtual clock cost it 168,
@@ -811,8 +821,8 @@ an address, data or enable pin of the register-file macros in
 ``lip_axi_resp`` (the write tracking and the read address store). The
 macros' clock pins are reached later than the flops that drive them, so
 this is skew inside the unit, and the repair after clock tree synthesis
-started at -59.7 ps on 126 such pins. ``phgen_cs_reduce`` and
-``out_power_range`` need 13 and 58.
+started at -59.7 ps on 126 such pins. ``phgen_cs_reduce``,
+``out_power_range`` and ``out_power_lane`` need 13, 58 and 35.
 ``csr`` needs none either, where it took 3,204 under the virtual clock with
 a 50 ps margin, and falls from 21,606 to 18,420 cells.
 
@@ -912,8 +922,6 @@ Cell counts are from the flow's own synthesis step
   (45,837) and ``ct`` (45,917).
 * ``spmul_lane`` (35,533) and ``spmul_rd_lane`` (37,315), the
   two settings of the one multiply lane of ``lip_spmul``.
-* ``out_power_lane`` (26,036), whose layout in this round had not finished
-  detailed routing when the round closed, so it measured nothing.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   each above 100,000 cells at every size (246,660, 371,075, 315,509 and
   101,500 cells in ``make synth-rd SYNTH_LOG2_N=8``). Their parts above

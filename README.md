@@ -375,6 +375,7 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 | `out_power_range` | 10 | 16,752 | 58 | 8 | +499.9, +972.2 ps | +22.2, +20.6 ps | 0 | 67 min | 6.1 GB | passed |
 | `axi` | (none) | 17,531 | 522 | 5 | +684.8, +924.4 ps | +61.0, +19.9 ps | 0 | 87 min | 6.7 GB | passed |
 | `csr` | 14 | 18,420 | 0 | 0 | +112.3, +622.5 ps | +82.0, +53.2 ps | 0 | 112 min | 8.0 GB | passed |
+| `out_power_lane` | (none) | 26,479 | 35 | 0 | +603.8, +1,382.0 ps | +48.8, +24.9 ps | 0 | 151 min, 48.5 of them held | 8.4 GB | passed |
 
 Under the earlier virtual-clock port constraints `route`, `csr` and `axi`
 needed 168, 3,204 and 4,133 hold buffers. The 522 left in `axi` all sit on
@@ -427,14 +428,13 @@ in the RTL. The release work (a clean layout of every unit under the
 current constraints, and the gate-level runs on the final RTL) is not
 finished, so this tree is not a release.
 
-- Layout. `route`, `csr`, `axi`, `phgen_cs_reduce` and `out_power_range`
-  have passing layouts under the current constraints. The other units and
-  parts of both builds have none, for lack of machine time:
-  `out_power_lane` (its layout had not finished routing when the round
-  closed), `seq`, `dce`, `ct`, `rcmc_sum`, `rcmc_mul`, `fft_stage`,
+- Layout. `route`, `csr`, `axi`, `phgen_cs_reduce`, `out_power_range` and
+  `out_power_lane` have passing layouts under the current constraints. The
+  other units and parts of both builds have none, for lack of machine time:
+  `seq`, `dce`, `ct`, `rcmc_sum`, `rcmc_mul`, `fft_stage`,
   `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`, `phgen_cs_tiles_high`,
   `ingest_chan`, `ingest_cs_chan`, `spmul_lane` and `spmul_rd_lane`
-  (26,000 to 46,000 cells each, see `doc/physical.rst`). A layout of that
+  (28,000 to 46,000 cells each, see `doc/physical.rst`). A layout of that
   size takes one to two hours and 6 to 11 GB here, and three fit in the
   machine at once.
 - Full-size synthesis. `make synth-rd` ran on the current RTL and every RD
