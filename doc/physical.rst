@@ -85,7 +85,13 @@ unit was synthesized from scratch in two runs. ``make synth-rd SYNTH_JOBS=2
 SYNTH_TIMING=0`` synthesized the units, and ``make synth-rd SYNTH_REUSE=1``
 then timed each unit and the linked block at 3.0 ns at the slow corner. The
 second run mapped only the top level again, because every unit key matched.
-The RD columns are from ``summary.txt`` of that run.
+After the two multiply lanes of ``lip_spmul`` became one module,
+``make synth-rd SYNTH_UNITS=spmul SYNTH_TIMING=0`` synthesized that unit
+again on the RTL of ``2ff6055`` (60,244 cells) and ``make synth-rd
+SYNTH_REUSE=1`` timed every unit and the linked block once more (2,921 s,
+the linked timing 2,586 s and 5.77 GB on a machine shared with CI and a
+layout). The RD columns are from ``summary.txt`` of that last run, and every
+other unit kept its netlist and its figures.
 
 The CS build has not been run on this RTL. Its columns still hold the
 earlier ``make synth-cs`` results on the RTL of ``9ea4ea4`` with the final
@@ -131,8 +137,8 @@ timed from a flip-flop clock pin.
      - 82,709
      - +919.9
    * - ``lip_spmul``
-     - 60,280
-     - +1,018.5
+     - 60,244
+     - +1,030.8
      - 85,734
      - +1,125.8
    * - ``lip_ct``
@@ -161,7 +167,7 @@ timed from a flip-flop clock pin.
      - 1,378
      - +1,817.2
    * - whole block, linked
-     - 1,650,996 (511 macros)
+     - 1,650,960 (511 macros)
      - +315.0
      - 1,657,871 (431 macros)
      - +308.9
@@ -178,7 +184,7 @@ alone. The worst path between two units, from ``lip_csr`` into ``lip_seq``,
 has +1,041.7 ps.
 
 The split units meet 3.0 ns at full size in the RD build, ``lip_spmul``
-at +1,018.5 ps, ``lip_out`` at +478.8 ps and ``lip_rcmc`` at +773.2 ps. The
+at +1,030.8 ps, ``lip_out`` at +478.8 ps and ``lip_rcmc`` at +773.2 ps. The
 cuts are at existing registers and each unit is the same cycle for cycle
 (see "Unit layout"). The split CS geometry engines are in the CS build only,
 and the CS build has not been synthesized at full size since the split.

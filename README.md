@@ -338,7 +338,8 @@ layout is named):
 Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
 timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
 and timed whole. The RD columns are from `make synth-rd` on the current RTL,
-every unit synthesized from scratch. The CS columns are from `make synth-cs`
+every unit synthesized from scratch and `lip_spmul` again after its lane
+merge. The CS columns are from `make synth-cs`
 on the RTL before the units were split for layout and before the ports were
 timed from a flip-flop clock pin, and the CS build has not been run again
 (see `doc/physical.rst`):
@@ -351,13 +352,13 @@ timed from a flip-flop clock pin, and the CS build has not been run again
 | `lip_out` | 110,347 | +478.8 ps | 110,126 | +502.2 ps |
 | `lip_seq` | 31,735 | +226.9 ps | 31,843 | +194.0 ps |
 | `lip_ingest` | 65,306 | +993.9 ps | 82,709 | +919.9 ps |
-| `lip_spmul` | 60,280 | +1,018.5 ps | 85,734 | +1,125.8 ps |
+| `lip_spmul` | 60,244 | +1,030.8 ps | 85,734 | +1,125.8 ps |
 | `lip_ct` | 42,395 | +448.6 ps | 45,215 | +785.3 ps |
 | `lip_dce` | 20,356 | +1,079.1 ps | 19,396 | +1,079.1 ps |
 | `lip_csr` | 13,716 | +556.7 ps | 13,283 | +1,267.6 ps |
 | `lip_axi` | 12,035 | +684.1 ps | 12,065 | +1,324.3 ps |
 | `lip_route` | 1,381 | +991.2 ps | 1,378 | +1,817.2 ps |
-| whole block, linked | 1,650,996 cells, 511 macros | +315.0 ps | 1,657,871 cells, 431 macros | +308.9 ps |
+| whole block, linked | 1,650,960 cells, 511 macros | +315.0 ps | 1,657,871 cells, 431 macros | +308.9 ps |
 | worst path into any unit from another unit or a port | | +556.7 ps (a port into `lip_csr`) | | +1,002.4 ps (`lip_csr` into `lip_seq`) |
 
 Every RD unit meets 3.0 ns alone and linked on the current RTL, and so does
