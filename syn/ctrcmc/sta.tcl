@@ -13,9 +13,8 @@ source $::env(ROOT)/syn/pnr/constraint.sdc
 # The reset net is buffered in layout only, so its unbuffered load is not timed here
 set_false_path -from [get_ports rst_n]
 
-# Every port delay hangs on this pin, and a port without a delay is listed here
-puts "reference pin [get_full_name $reference]"
-check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock
+source $::env(ROOT)/syn/synth/check.tcl
+check_constraints $top $out $reference
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
 report_checks -path_delay max -from [all_inputs] -group_path_count 3 -endpoint_path_count 1 -digits 1

@@ -20,6 +20,8 @@ synth-fft: $(FFT_SYN_LIBS)
 	ROOT=$(ROOT) SYN_DIR=$(FFT_SYN_DIR) FFT_LOG2_N=$(FFT_SYN_LOG2_N) SYN_LIBS="$(FFT_SYN_LIBS)" \
 		SYN_MACRO_LIBS="$(ASAP7_LIB_DIR)/fakeram7_*.lib" \
 		yosys -q -l $(FFT_SYN_DIR)/yosys.log -c syn/fft/synth.tcl
-	ROOT=$(ROOT) SYN_DIR=$(FFT_SYN_DIR) SYN_LIBS="$(FFT_SYN_LIBS)" SYN_MACRO_LIBS="$(ASAP7_LIB_DIR)/fakeram7_*.lib" \
+	set -o pipefail; ROOT=$(ROOT) SYN_DIR=$(FFT_SYN_DIR) SYN_LIBS="$(FFT_SYN_LIBS)" \
+		SYN_MACRO_LIBS="$(ASAP7_LIB_DIR)/fakeram7_*.lib" \
 		sta -no_init -exit syn/fft/sta.tcl | tee $(FFT_SYN_DIR)/timing.txt
 	grep -A60 "Chip area" $(FFT_SYN_DIR)/stat.txt | head -5
+	! grep 'worst slack max -' $(FFT_SYN_DIR)/timing.txt
