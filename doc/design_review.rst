@@ -1,14 +1,19 @@
 Design review
 =============
 
-The plan was reviewed before design work by reading it against the
-requirements and working concrete cases through it. A second reading of the
-plan found three more cases (R1 to R3). The later change that keeps the
-queue's parameter sets in a RAM and stops the loss of completion records was
-reviewed in the same way, which gave DR14 to DR18. Each row gives the
-failing case, its severity, the fix now in the specification, and the test
-or run that covers it. Test names are make targets, and every test and
-proof named below runs in ``make ci``.
+Before design work the plan was read against the requirements by reviewers
+who had no part in it. They worked concrete cases through it, one kind of
+failure each (ordinary operation, limits and errors and mode changes, and
+budgets), and kept only faults they could show with a failing case. A second
+reading of the plan found three more cases (R1 to R3). The later change that
+keeps the queue's parameter sets in a RAM and stops the loss of completion
+records was reviewed in the same way, which gave DR14 to DR18.
+
+Each row gives the failing case, its severity, the fix now in the
+specification, and the test or run that covers it. Tests are named by their
+make target and are all part of ``make test``. Proofs are named as
+``make formal`` prints them, and assertions by their label in the bound
+checker, which runs in every simulation that builds the unit.
 
 .. list-table::
    :header-rows: 1
@@ -74,9 +79,10 @@ proof named below runs in ``make ci``.
        across the wrap), ``test-top-chain`` (a job whose segment starts at
        pulse 0xFFFFFF00)
    * - DR6
-     - An RCMC shift slope on a 2^-32 grid picks a different interpolation
-       phase than the float64 path for some samples, costing about 25 dB of
-       SQNR.
+     - An RCMC shift slope on a 2^-32 grid drifts from the float64 shift by
+       about 1e-7 cell over a line, so some 30 samples of a 2,048 by 2,048
+       frame take a different one of the 64 phases and SQNR falls to about
+       84 dB.
      - critical
      - Shift state carries 64 fraction bits, and the float64 path takes the
        cell offset and phase index from the fixed-point geometry.
