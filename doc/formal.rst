@@ -7,9 +7,10 @@ reads a block while its write is open, that the FIFO and the skid buffer
 never lose, repeat or reorder an entry, and that the range-look accumulator
 of ``lip_out`` is never read while a write to the same word is on its way.
 The job queue of ``lip_seq`` is proved to lose no completion record and to
-keep its slot copies and pass-start loads apart, and the routing and
-ordering of ``lip_axi`` are checked too. Each proof runs on a small harness in ``dv/formal`` that drives
-the unit from free inputs and checks immediate assertions, because SymbiYosys
+keep its slot copies and pass-start loads apart. ``lip_axi`` is proved to
+route every response to its own source, and to a bounded depth to keep W
+beats in AW order. Each proof runs on a small harness in ``dv/formal`` that
+drives the unit from free inputs and checks immediate assertions, because SymbiYosys
 takes only those. The same properties are written again as concurrent
 assertions in the bound checkers (``lip_ct_chk``, ``lip_fifo_chk``,
 ``lip_skid_chk``, ``lip_seq_chk``, ``lip_axi_chk`` and
@@ -28,7 +29,13 @@ Results
 The table gives the lines that ``make -j2 formal`` printed on the RTL and
 harnesses of commit ``c71fa66``, on two cores shared with other builds. All
 19 proofs passed, in 782 s of CPU time, 526 s of it for the ten corner-turn
-proofs.
+proofs. Two harnesses changed after that commit. The sequencer harness takes
+its pass order from ``lip_seq_program_chk``, and the accumulator harness its
+launch line from ``lip_out_power_line_chk``, each shared with the bound
+checker. The three ``seq_*`` proofs and ``out_power`` passed on the changed
+harnesses in ``make formal`` of the ``.ci/run`` of commit ``2ff6055``, which
+the README gives under "CI time", but their CPU times below are those of
+``c71fa66`` and have not been measured again.
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +121,7 @@ proofs.
      - unbounded
      - 4 s
 
-The queue proofs use PDR (``abc pdr``), the bounded corner-turn proofs
+The FIFO and skid buffer proofs use PDR (``abc pdr``), the bounded corner-turn proofs
 ``abc bmc3``, and the two idle proofs k-induction with yices. ``axi_route``
 uses PDR, and ``axi_order`` uses ``smtbmc bitwuzla``. The three job queue
 proofs use ``abc bmc3`` (``seq_queue``), k-induction with yices
@@ -181,8 +188,9 @@ pass can never read a block before its write has completed.
 Depths
 ^^^^^^
 
-The cover tasks (``sby ct.sby cover_rd`` and ``cover_cs``, outside
-``make formal``, 170 s and 109 s of CPU time on the final harness) find
+The cover tasks (``sby ct.sby cover_rd`` and ``cover_cs``, run by hand
+outside ``make formal``, 170 s and 109 s of CPU time, recorded with commit
+``66af1ab``) find
 the shortest complete pass of each kind. A pass whose P0 is not a multiple
 of 4 reads one more status beat (and in S1 one more block per cell pair)
 and ends one cycle later, which we took from a simulation of the harness
@@ -233,7 +241,7 @@ N_r = 8, where the second group refills the words of the first, bounded at
 36 cycles as before. Its write, refill and ordering checks hold over those
 cycles, but its end-of-pass check is not reached.
 
-We also tried PDR (``abc pdr``) on the whole property set of pass A. Within
+We also ran PDR (``abc pdr``) by hand on the whole property set of pass A. Within
 about 8 minutes it proved the write-pass and read-after-write checks and
 left the others open when it was stopped, so only the read side of the
 idle rule is unbounded.
@@ -245,7 +253,7 @@ Each row below is a bug planted on purpose to show that a proof can fail.
 ``make formal-faults`` copies ``rtl/`` and ``dv/formal/`` for each row of
 ``dv/formal/faults.tsv``, changes the one line there and runs the named
 proof, which must fail. The product RTL is never changed. Rows F1 to F10
-are the corner-turn faults below. F11 to F14 belong to the job queue, memory
+are the corner-turn faults below. F11 to F21 belong to the job queue, memory
 port and accumulator proofs and are listed in their own sections.
 
 .. list-table::
@@ -442,8 +450,8 @@ the cycle after, so two cycles pass. With reset in cycle 0 and the first
 SUBMIT in cycle 1, the first pass starts in cycle 11 at this size, and the
 load of the second pass is asked for and granted in cycle 14. The depth of
 16 therefore reaches the first pass of a job, its end and the next load,
-and the second pass would start in cycle 19. One run at depth 20, which
-reaches that second start, passed as well, but ``bmc3`` took 20 minutes of
+and the second pass would start in cycle 19. One run by hand at depth 20,
+which reaches that second start, passed as well, but ``bmc3`` took 20 minutes of
 wall time for it at a load average near 30, most of it on the last three
 steps, so CI keeps depth 16.
 
@@ -522,7 +530,9 @@ Each of these proofs was run against a copy of the RTL with one deliberate
 test bug (rows F11 to F13 and F15 to F21 of ``dv/formal/faults.tsv``, run by
 ``make formal-faults``). The bugs are never part of the product. The steps
 are those of a run of ``make formal-faults`` on the RTL of commit
-``c71fa66``, in which every row was caught. PDR finds a counterexample of its
+``c71fa66``, in which every row was caught. No run of
+``make formal-faults`` on the changed sequencer harness (see Results) is
+recorded, so these steps are those of the earlier harness. PDR finds a counterexample of its
 own length, so F18 and F19 may fail at another step, and F18 failed at step
 23 in an earlier run.
 
@@ -649,9 +659,10 @@ the top-level tests checks the assumption that the proof relies on. The
 launch lines of both, for the writes in flight and for the spacing window,
 are instances of one module, ``lip_out_power_line_chk``.
 
-The spacing rule is not proved on ``lip_out``. We ran it as an assertion on a
-harness of the whole unit at N_r = N_p = 16 (``LOG2_N`` = 6, the smallest
-size at which ``lip_out`` builds), with ``room`` and ``writer_idle`` cut to
+The spacing rule is not proved on ``lip_out``. We ran it by hand as an
+assertion on a harness of the whole unit, which is not kept in the tree, at
+N_r = N_p = 16 (``LOG2_N`` = 6, the smallest size at which ``lip_out``
+builds), with ``room`` and ``writer_idle`` cut to
 free inputs. PDR found no proof in 7 minutes, and ``abc bmc3`` slowed to over
 30 s per cycle by depth 21, before the first line of a pass ends at cycle 26.
 The rule therefore rests on ``a_launch_spacing`` in simulation.
@@ -659,7 +670,9 @@ The rule therefore rests on ``a_launch_spacing`` in simulation.
 Two runs show that the proof can fail. Both were made on copies and are
 deliberate test bugs, never part of the design. The first is row F14 of
 ``dv/formal/faults.tsv``, which ``make formal-faults`` runs. The second
-changes only a harness parameter and was run by hand.
+changes only a harness parameter and was run by hand. Both results below
+predate the move of the harness's launch line into
+``lip_out_power_line_chk``.
 
 .. list-table::
    :header-rows: 1
