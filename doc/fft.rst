@@ -208,9 +208,9 @@ is idle. ``busy`` stays high until the output FIFO is empty.
 
 ``flush`` is registered and then clears the state, the counters, both FIFOs
 and the RAM read buffers in one cycle, so ``busy`` falls two cycles after the
-pulse. The checker allows four. RAM contents and datapath registers are left as they are,
-because the next pass reloads every counter and discards the outputs of its
-first ticks.
+pulse. The checker allows four. RAM contents and datapath registers are left
+as they are, because the next pass reloads every counter and discards the
+outputs of its first ticks.
 
 Verification
 ------------
@@ -240,8 +240,8 @@ buffers, the bank rule of the output buffer and the flush bound. Run it with
    * - 1,024 points, then 16,384, then 1,024 inverse, each pass after the
        previous one has drained
      - bit-exact
-   * - flush in mid-line (4,096 points, a third into the second line) and in mid-output (256 points), then
-       a clean 2,048-point line
+   * - flush in mid-line (4,096 points, a third into the second line) and in
+       mid-output (256 points), then a clean 2,048-point line
      - idle within 4 cycles, no output after the flush, clean line bit-exact
    * - reset in the middle of an inverse 4,096-point line, then a clean
        1,024-point line
@@ -249,7 +249,7 @@ buffers, the bank rule of the output buffer and the flush bound. Run it with
 
 ``make test-fft`` prints the SQNR of every size and the cycle counts of the
 throughput case. The figures below were printed on the RTL of commit
-``c71fa66``.
+``c71fa66``, and nothing under ``rtl/fft`` has changed since.
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -280,8 +280,9 @@ throughput case. The figures below were printed on the RTL of commit
      - 134.4
 
 Three lines of 16,384 points take 82,028 cycles from the first input to the
-last output, which is 49,152 cycles of samples plus the latency, and eight
-lines of 2,048 points take 20,568 cycles.
+last output, which is 49,152 cycles of samples, the latency of 32,874 and two
+cycles more. Eight lines of 2,048 points take 20,568 cycles, again the samples
+and the latency and two cycles.
 
 Timing
 ------
