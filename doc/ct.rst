@@ -187,8 +187,8 @@ a multiple of 4, and wraps from block L/4 - 1 to block 0 of the same cell
 pair. Each read is one beat, so up to 256 reads are in flight. The emitter
 skips the first P0 mod 4 pulses of the first beat of a line and stops after
 the last pulse of the line, which is in the middle of the last beat when P0
-is not a multiple of 4. For P0 = 5,942 each line is 257 beats, of which the
-first gives pulses 2 and 3 and the last pulses 0 and 1. Both lanes of a pulse
+is not a multiple of 4. For P0 = 5,942 and N_p = 1,024 each line is 257
+beats, of which the first gives pulses 2 and 3 and the last pulses 0 and 1. Both lanes of a pulse
 are converted by their own ``lip_i2f``, exactly as in pass A.
 
 The S1 write stream is two lanes of Doppler bins, and the write-combining
@@ -279,7 +279,8 @@ slack, and a run of ``lip_ct`` takes about a minute.
        ``lip_ct_wr``)
      - ``pass_ctl`` into the same count
 
-At ``LOG2_N = 14`` the RD build gave 38,788 cells (7,321 flops), 64
+At ``LOG2_N = 14`` (``make synth-ctrcmc CTRCMC_SYN_LOG2_N=14``, recorded
+with commit ``2007b40``) the RD build gave 38,788 cells (7,321 flops), 64
 ``fakeram7_2048x39`` and 8 ``fakeregfile_128x64`` macros and +514 ps, with
 the worst path from ``stop`` through the drain read enable to a WCB row
 register. That run predates the CS passes and the port delays from a
@@ -338,7 +339,7 @@ for sizes up to 2^16 blocks.
    * - B, C, D random
      - block reads, stream order and tags, in-place write-back
    * - A slow W channel
-     - WCB with W stalled 85% and AW 60% of cycles
+     - WCB with W stalled 85 % and AW 60 % of cycles
    * - A, B, C, D throughput
      - rate at 250 cycles of latency without backpressure, fails below 0.95
        of the target, and 128 reads in flight for B, C and D
@@ -377,7 +378,8 @@ The CS build (``BUILD = 1``) runs its own list in the same testbench, which
        right after reset, then a clean pass
 
 ``make test-ct`` prints the rate of every throughput case. The figures below
-were printed on the RTL of commit ``c71fa66``.
+were printed on the RTL of commit ``c71fa66``, and nothing under ``rtl/ct``
+or ``dv/unit/ct`` has changed since.
 
 .. list-table:: Measured rates (N_r = N_p = 256, N_c = 32)
    :header-rows: 1
