@@ -110,8 +110,8 @@ the window ring pointers and the output FIFO clear one cycle after a
 ``stop`` and one cycle after the last beat of a pass, so they are already
 clear when the next pass starts. The line and group counts load one cycle
 after ``start``, which is early enough because no beat issues before its
-line's shift word has been taken. A pass must therefore not start in the cycle right after a ``stop`` or after
-the last output beat. ``lip_seq`` never does this, and ``lip_rcmc_chk``
+line's shift word has been taken. A pass must therefore not start in the
+cycle right after a ``stop`` or after the last output beat. ``lip_seq`` never does this, and ``lip_rcmc_chk``
 asserts it.
 
 Verification
@@ -134,13 +134,19 @@ Verification
        64 cells, and no wait for a shift word at full rate with the smallest
        groups and at N_r = 1,024 with N_c = 512
    * - ``test-route``
-     - pass C stream from ``lip_ct`` through ``lip_rcmc`` and ``lip_spmul``
-       back to ``lip_ct`` under independent backpressure
+     - the pass C routing of ``lip_route`` from the ``lip_ct`` read stream
+       to the ``lip_rcmc`` port, on to the ``lip_spmul`` port and back to
+       ``lip_ct``, with stand-ins for the three units that apply
+       independent backpressure
    * - ``test-top-chain``, ``test-top-preload``
      - every pass of a whole job bit for bit against the model, which
        includes RCMC in pass C
+   * - ``test-top-edge``, ``test-top-saturate``
+     - pass C bit for bit against the model with taps off both line ends
+       (shifts up to 54 cells), and with shifts up to 96 cells on saturated
+       lines and SHIFT_SAT in the job's record as in the model
 
 The checker ``lip_rcmc_chk`` asserts the handshakes, the framing of both
 streams, and that the shift words and the data lines carry the same tags in
-the same order. It is part of the top-level build, so it runs in every
-top-level test.
+the same order. It is part of the RD top-level build, so it runs in every
+RD top-level test.
