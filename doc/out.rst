@@ -6,8 +6,7 @@ the two inverse-FFT lines of a cell pair at two samples per cycle, lane 0 for
 cell 2cp and lane 1 for cell 2cp + 1, keeps the azimuth samples of the trim
 window, and writes them as SLC or as detected power with looks. The formats
 themselves are specified in the interface specification (Output formats) and
-the power arithmetic in the arithmetic specification (Detected power). This
-note covers how the unit gets there.
+the power arithmetic in the arithmetic specification (Detected power).
 
 Trim and rows
 -------------
@@ -52,8 +51,9 @@ Power path
      - 10
      - read of the partial sum, then lane 0 and lane 1 added in turn
    * - scale and format
-     - 6
-     - multiply by ``JOB_OUT_SCALE``, then the uint16 conversion
+     - 7
+     - a register, the multiply by ``JOB_OUT_SCALE``, then the uint16
+       conversion
 
 Adding +0 instead of bypassing an adder keeps the latency the same for every
 look count. It is exact here because a power is never -0 and a NaN is already
@@ -163,4 +163,7 @@ last launch and that no accumulator read meets a write in flight.
      - 8,192 beats in 8,205 cycles each
 
 Every case passed in a run of ``make test-out`` on the RTL of commit
-``c71fa66``, which printed the rates above.
+``c71fa66``, which printed the rates above. Since then only the checker has
+changed (``lip_out_power_chk`` takes its launch lines from
+``lip_out_power_line_chk``), and the test passed again in the ``.ci/run`` of
+commit ``2ff6055`` that the README gives under "CI time".
