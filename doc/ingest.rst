@@ -4,8 +4,8 @@ lip_ingest
 ``lip_ingest`` takes the two digitizer streams and writes each pulse into its
 channel's raw ring, one slot per pulse count, followed by the slot's status
 words. The two channels are identical copies of ``lip_ingest_chan`` and share
-nothing. Each channel keeps up with one beat per cycle indefinitely, including
-the header beats, while memory answers with latency and backpressure. The
+nothing. Each channel keeps up with one beat per cycle, header beats
+included, while memory answers with latency and backpressure. The
 ``BUILD`` parameter selects the ring layout. The RD build writes each pulse
 into its slot as it arrives, and the CS build gathers four pulses and writes
 the corner-turn layout (see CS build below).
@@ -317,7 +317,8 @@ its landed writes, and the single-beat write rules (whole lanes strobed, W
 only after its AW, room for every response).
 
 ``make test-ingest`` prints the rates below. These were printed on the RTL of
-commit ``c71fa66``.
+commit ``c71fa66``, and nothing under ``rtl/ingest`` or ``dv/unit/ingest``
+has changed since.
 
 .. list-table:: Measured rates, both channels at once, 16 pulses each
    :header-rows: 1
@@ -338,5 +339,8 @@ commit ``c71fa66``.
      - 4,112 beats in 4,116 cycles
      - 16,400 beats in 16,404 cycles
 
-The test fails below 0.99 beats per cycle. With W ready 40 % of cycles each
-channel has about 0.4 W beats per cycle against the 1/8 it needs.
+The test fails below 0.99 beats per cycle. Each channel has a write slave of
+its own in this test, so with W ready 40 % of cycles a channel has about 0.4
+W beats per cycle against the 1/8 it needs. At the top level both channels
+share the W channel with the passes, and no test measures a pass rate while
+both digitizers stream (see the README's known issues).
