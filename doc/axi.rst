@@ -110,3 +110,41 @@ under QUIESCE does not hold it low.
 While ``rst_n`` is low every valid and ready output, and ``evt.axi_err``, is
 low. Reset empties the queues and the address FIFOs, so it may only come with
 the interconnect's reset, or after QUIESCE has brought ``idle`` high.
+
+Verification
+------------
+
+``make test-axi`` runs ``lip_axi`` with all five write sources and the read
+source against an AXI slave model with random latency, backpressure and
+error responses. Each source writes its own region from a burst plan, so
+every expected beat, response and error event follows from the plans and
+from the responses the slave chose. The test runs these phases in turn:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - What it checks
+   * - random traffic, then a slow slave with fast sources
+     - every beat and response reaches its own source in order, with its data
+   * - every source requesting on a fast slave
+     - ingest wins every arbitration it enters, round robin inside each group
+   * - QUIESCE with reads outstanding and a W burst half sent, then a block
+       reset and more traffic
+     - no new AW or AR under QUIESCE, owed beats sent, ``idle`` raised, and
+       clean traffic after the reset
+   * - error storm, including single beats that all fail
+     - one error event per failed processing write and per failed read beat,
+       the write alone when both fail in one cycle
+   * - AW starved while W flows
+     - W beats ahead of their AW keep AW order
+   * - sparse traffic, then the drain
+     - requests taken from an idle port, and ``idle`` without QUIESCE
+
+The bound checker ``lip_axi_chk`` holds the handshake rules on every
+``m_axi`` channel, the known IDs, no burst across a 4 KB page, the W beat
+count of every burst, ``wlast`` against the source's ``w_last``, no request
+under QUIESCE, and the same reference queues as the formal harness without
+its size limits. It runs in this test and in every top-level test. The
+``axi_route`` and ``axi_order`` proofs are described under Memory port in the
+formal proofs note.
