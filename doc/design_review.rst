@@ -152,8 +152,9 @@ checker, which runs in every simulation that builds the unit.
        preloaded, and simulation speed is reported.
      - every top-level test prints its cycles per second, and the README
        gives the speed of the 2,048 by 2,048 runs and the CI time. The long
-       runs stay well below 100,000 cycles per second, so the suite fits
-       its time only because they run in parallel.
+       runs stay well below 100,000 cycles per second. They run in
+       parallel, and the whole suite still took 91 minutes on two cores,
+       far over the half hour that CI aims at.
    * - DR13
      - A job for a segment still being collected reads slots that ingest
        has not written yet.
