@@ -84,7 +84,7 @@ UNIT_TESTS :=
 UNIT_BINS :=
 CI_TARGETS :=
 
-.PHONY: all ci lint lint-rd lint-cs test elab elab-rd elab-cs mutants synth pnr model clean
+.PHONY: all ci lint lint-rd lint-cs test elab elab-rd elab-cs mutants synth pnr clean
 all: lint test elab
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
