@@ -1,7 +1,7 @@
 // Phase generator. In pass R it runs the exact chirp recurrence, turns each
 // phase into a phasor and scales it by the range window (or forwards the
-// replica), then pads the line with zeros to N_r. In pass C four geometry
-// engines prepare the next group of Doppler bins while the current group
+// replica), then pads the line with zeros to N_r. In pass C one geometry
+// engine works through the bins of the next group while the current group
 // streams, and two phase recurrences per beat feed two sincos lanes in the
 // data's group order, while lip_phgen_shift sends each line's RCMC shift
 // ahead of it. Beats enter the pipeline only with room in the FIFO. The CS
@@ -64,6 +64,9 @@ module lip_phgen
   logic [OCC_W-1:0] occupancy;
   logic [1:0] bank_full;
   logic geo_start;
+  logic geo_done;
+  logic geo_running;
+  index_t geo_bin_number;
   logic geo_bank;
   logic [PIPE_LAT-2:0] valid_pipe;
   logic fifo_in_ready;
@@ -221,20 +224,19 @@ module lip_phgen
       end
     end
 
-    // Geometry engines, one per bin of a group
+    // Geometry engine, one bin at a time
     logic [GROUP_W-1:0] groups;
     logic [GROUP_W-1:0] geo_group;
-    logic geo_running;
-    logic [BINS-1:0] geo_done;
-    index_t geo_win_idx[BINS];
-    logic [63:0] geo_phase_start[BINS];
-    logic [63:0] geo_phase_slope[BINS];
-    logic [95:0] geo_shift_start[BINS];
-    logic [63:0] geo_shift_slope[BINS];
+    logic [1:0] geo_bin;
+    index_t geo_win_idx;
+    logic [63:0] geo_phase_start;
+    logic [63:0] geo_phase_slope;
+    logic [95:0] geo_shift_start;
+    logic [63:0] geo_shift_slope;
     // Only the CS engine takes x and D
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [63:0] geo_x[BINS];
-    logic [64:0] geo_root[BINS];
+    logic [63:0] geo_x;
+    logic [64:0] geo_root;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [1:0] shift_full;
     index_t bank_win_idx[2][BINS];
@@ -243,32 +245,33 @@ module lip_phgen
 
     assign groups = GROUP_W'((1 << log2_np) >> 2);
     assign geo_bank = geo_group[0];
+    assign geo_bin_number = index_t'({geo_group, geo_bin});
     assign geo_start = run_c && !geo_running && geo_group != groups && !bank_full[geo_group[0]] &&
         !shift_full[geo_group[0]];
 
-    for (genvar bin = 0; bin < BINS; bin++) begin : g_geo
-      lip_phgen_geo u_geo (
-          .clk        (clk),
-          .rst_n      (unit_rst_n),
-          .start      (geo_start),
-          .bin        (index_t'({geo_group, 2'(bin)})),
-          .log2_np    (log2_np),
-          .beta       (geo[2]),
-          .dc_frac    (geo[3]),
-          .dc_ambig   (geo[4][7:0]),
-          .phase0     ({geo[6], geo[5]}),
-          .phase1     ({geo[8], geo[7]}),
-          .cell0      ({geo[10], geo[9]}),
-          .done       (geo_done[bin]),
-          .win_idx    (geo_win_idx[bin]),
-          .phase_start(geo_phase_start[bin]),
-          .phase_slope(geo_phase_slope[bin]),
-          .shift_start(geo_shift_start[bin]),
-          .shift_slope(geo_shift_slope[bin]),
-          .x_out      (geo_x[bin]),
-          .root_out   (geo_root[bin])
-      );
-    end
+    // The bin number moves only on done, so the engine may sample it in any
+    // cycle of its run
+    lip_phgen_geo u_geo (
+        .clk        (clk),
+        .rst_n      (unit_rst_n),
+        .start      (geo_start),
+        .bin        (geo_bin_number),
+        .log2_np    (log2_np),
+        .beta       (geo[2]),
+        .dc_frac    (geo[3]),
+        .dc_ambig   (geo[4][7:0]),
+        .phase0     ({geo[6], geo[5]}),
+        .phase1     ({geo[8], geo[7]}),
+        .cell0      ({geo[10], geo[9]}),
+        .done       (geo_done),
+        .win_idx    (geo_win_idx),
+        .phase_start(geo_phase_start),
+        .phase_slope(geo_phase_slope),
+        .shift_start(geo_shift_start),
+        .shift_slope(geo_shift_slope),
+        .x_out      (geo_x),
+        .root_out   (geo_root)
+    );
 
     lip_phgen_shift #(
         .GROUP_W(GROUP_W)
@@ -276,8 +279,9 @@ module lip_phgen
         .clk       (clk),
         .rst_n     (unit_rst_n),
         .clear     (state == ST_SETUP),
-        .store     (&geo_done),
+        .store     (geo_done),
         .store_bank(geo_group[0]),
+        .store_bin (geo_bin),
         .start     (geo_shift_start),
         .slope     (geo_shift_slope),
         .bank_full (shift_full),
@@ -314,6 +318,7 @@ module lip_phgen
     always_ff @(posedge clk) begin
       if (!unit_rst_n || state == ST_SETUP) begin
         geo_group <= '0;
+        geo_bin <= '0;
         geo_running <= 1'b0;
         bank_full <= '0;
         group <= '0;
@@ -322,10 +327,13 @@ module lip_phgen
         loaded <= 1'b0;
       end else begin
         if (geo_start) geo_running <= 1'b1;
-        if (&geo_done) begin
+        if (geo_done) begin
           geo_running <= 1'b0;
-          geo_group <= geo_group + 1'b1;
-          bank_full[geo_group[0]] <= 1'b1;
+          geo_bin <= geo_bin + 1'b1;
+          if (geo_bin == 2'(BINS - 1)) begin
+            geo_group <= geo_group + 1'b1;
+            bank_full[geo_group[0]] <= 1'b1;
+          end
         end
         if (fire_c) begin
           bin_sel <= bin_sel + 1'b1;
@@ -343,12 +351,10 @@ module lip_phgen
     end
 
     always_ff @(posedge clk) begin
-      if (&geo_done) begin
-        for (int bin = 0; bin < BINS; bin++) begin
-          bank_win_idx[geo_group[0]][bin] <= geo_win_idx[bin];
-          bank_phase_start[geo_group[0]][bin] <= geo_phase_start[bin];
-          bank_phase_slope[geo_group[0]][bin] <= geo_phase_slope[bin];
-        end
+      if (geo_done) begin
+        bank_win_idx[geo_group[0]][geo_bin] <= geo_win_idx;
+        bank_phase_start[geo_group[0]][geo_bin] <= geo_phase_start;
+        bank_phase_slope[geo_group[0]][geo_bin] <= geo_phase_slope;
       end
     end
 
@@ -548,6 +554,9 @@ module lip_phgen
     assign occupancy = '0;
     assign bank_full = '0;
     assign geo_start = 1'b0;
+    assign geo_done = 1'b0;
+    assign geo_running = 1'b0;
+    assign geo_bin_number = '0;
     assign geo_bank = 1'b0;
     assign valid_pipe = '0;
     assign fifo_in_ready = 1'b1;

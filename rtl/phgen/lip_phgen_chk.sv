@@ -3,21 +3,24 @@
 module lip_phgen_chk
   import lip_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        fifo_push,
-    input logic        fifo_in_ready,
-    input logic  [5:0] occupancy,
-    input logic  [5:0] fifo_count,
-    input logic        chirp_valid,
-    input logic        chirp_ready,
-    input cplx_t       chirp_data,
-    input logic        phasor_valid,
-    input logic        phasor_ready,
-    input cplx_t [1:0] phasor_data,
-    input logic        geo_start,
-    input logic  [1:0] bank_full,
-    input logic  [1:0] geo_bank
+    input logic         clk,
+    input logic         rst_n,
+    input logic         fifo_push,
+    input logic         fifo_in_ready,
+    input logic   [5:0] occupancy,
+    input logic   [5:0] fifo_count,
+    input logic         chirp_valid,
+    input logic         chirp_ready,
+    input cplx_t        chirp_data,
+    input logic         phasor_valid,
+    input logic         phasor_ready,
+    input cplx_t  [1:0] phasor_data,
+    input logic         geo_start,
+    input logic         geo_done,
+    input logic         geo_running,
+    input index_t       geo_bin,
+    input logic   [1:0] bank_full,
+    input logic   [1:0] geo_bank
 );
 
   a_fifo_room :
@@ -35,6 +38,18 @@ module lip_phgen_chk
   a_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n) geo_start |-> !(|(bank_full & geo_bank)))
   else $error("%m: geometry started into a full bank");
+
+  a_one_bin :
+  assert property (@(posedge clk) disable iff (!rst_n) geo_start |-> !geo_running && !geo_done)
+  else $error("%m: geometry started while a bin was running");
+
+  a_done_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) geo_done |-> geo_running)
+  else $error("%m: geometry done without a running bin");
+
+  a_bin_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) geo_running |-> $stable(geo_bin))
+  else $error("%m: bin number changed while the engine ran");
 
   lip_handshake_chk #(
       .WIDTH(CPLX_W)
@@ -72,6 +87,9 @@ bind lip_phgen lip_phgen_chk u_phgen_chk (
     .phasor_ready (phasor.ready),
     .phasor_data  (phasor.phasor),
     .geo_start    (geo_start),
+    .geo_done     (geo_done),
+    .geo_running  (geo_running),
+    .geo_bin      (geo_bin_number),
     .bank_full    (bank_full),
     .geo_bank     (2'(1) << geo_bank)
 );

@@ -1,7 +1,7 @@
-// Chirp scaling phases of pass S2. Three geometry engines take Doppler bins
-// in turn and hand their seeds, in bin order, to one small FIFO per phase.
-// The Φ1, Φ2 and Φ3 lanes then run on their own, because each follows
-// its own point of the S2 chain (before FFT0, between the FFTs, after FFT1).
+// Chirp scaling phases of pass S2. One geometry engine takes the Doppler
+// bins in order and hands their seeds to one small FIFO per phase. The Φ1,
+// Φ2 and Φ3 lanes then run on their own, because each follows its own point
+// of the S2 chain (before FFT0, between the FFTs, after FFT1).
 module lip_phgen_cs
   import lip_pkg::*;
   import lip_phgen_cs_pkg::*;
@@ -15,8 +15,6 @@ module lip_phgen_cs
            lip_phasor_if.src phasor3
 );
 
-  localparam int ENGINES = 3;
-  localparam int ENGINE_W = $clog2(ENGINES);
   localparam int PHASES = 3;
   localparam int SEED_DEPTH = 6;
   localparam int GEO_USED = 21;
@@ -66,94 +64,73 @@ module lip_phgen_cs
     end
   end
 
-  // Engines, bin k on engine k mod 3
-  count_t issue_bin;
-  count_t collect_bin;
-  logic [ENGINE_W-1:0] issue_engine;
-  logic [ENGINE_W-1:0] collect_engine;
-  logic [ENGINES-1:0] running;
-  logic [ENGINES-1:0] slot_full;
-  logic [ENGINES-1:0] engine_start;
-  logic [ENGINES-1:0] engine_done;
-  seeds_t engine_seeds[ENGINES];
-  index_t engine_bin[ENGINES];
-  seeds_t slot_seeds[ENGINES];
+  // Geometry engine, one bin at a time
+  count_t engine_bin;
+  logic running;
+  logic slot_full;
+  logic engine_start;
+  logic engine_done;
+  seeds_t engine_seeds;
+  seeds_t slot_seeds;
   logic [PHASES-1:0] seed_in_ready;
   logic [PHASES-1:0] seed_valid;
   logic [PHASES-1:0] seed_ready;
   seeds_t lane_seed[PHASES];
   logic engine_rst_n;
   logic push;
-  seeds_t push_seeds;
 
   assign engine_rst_n = rst_n && run;
+  assign engine_start = run && engine_bin != bin_count && !running && !slot_full;
 
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    assign engine_start[engine] = run && issue_bin != bin_count &&
-        issue_engine == ENGINE_W'(engine) && !running[engine] && !slot_full[engine];
+  // The bin number moves only on done, so the engine may sample it in any
+  // cycle of its run
+  lip_phgen_cs_geo u_geo (
+      .clk      (clk),
+      .rst_n    (engine_rst_n),
+      .start    (engine_start),
+      .bin      (index_t'(engine_bin)),
+      .log2_np  (log2_np),
+      .log2_nr  (log2_nr),
+      .chirp_len(chirp_len),
+      .chirp_a  ({geo[1], geo[0]}),
+      .beta     (geo[2]),
+      .dc_frac  (geo[3]),
+      .dc_ambig (geo[4][7:0]),
+      .phase0   ({geo[6], geo[5]}),
+      .phase1   ({geo[8], geo[7]}),
+      .cell0    ({geo[10], geo[9]}),
+      .eref     ({geo[12], geo[11]}),
+      .sref     ({geo[14], geo[13]}),
+      .cellref  ({geo[16], geo[15]}),
+      .g_word   ({geo[18], geo[17]}),
+      .w_word   ({geo[20], geo[19]}),
+      .done     (engine_done),
+      .seeds    (engine_seeds)
+  );
 
-    lip_phgen_cs_geo u_geo (
-        .clk      (clk),
-        .rst_n    (engine_rst_n),
-        .start    (engine_start[engine]),
-        .bin      (engine_bin[engine]),
-        .log2_np  (log2_np),
-        .log2_nr  (log2_nr),
-        .chirp_len(chirp_len),
-        .chirp_a  ({geo[1], geo[0]}),
-        .beta     (geo[2]),
-        .dc_frac  (geo[3]),
-        .dc_ambig (geo[4][7:0]),
-        .phase0   ({geo[6], geo[5]}),
-        .phase1   ({geo[8], geo[7]}),
-        .cell0    ({geo[10], geo[9]}),
-        .eref     ({geo[12], geo[11]}),
-        .sref     ({geo[14], geo[13]}),
-        .cellref  ({geo[16], geo[15]}),
-        .g_word   ({geo[18], geo[17]}),
-        .w_word   ({geo[20], geo[19]}),
-        .done     (engine_done[engine]),
-        .seeds    (engine_seeds[engine])
-    );
-  end
-
-  assign push = run && collect_bin != bin_count && slot_full[collect_engine] && &seed_in_ready;
-  assign push_seeds = slot_seeds[collect_engine];
+  // The seeds wait in the slot until all three queues have room, and the next
+  // bin starts once they have left
+  assign push = run && slot_full && &seed_in_ready;
 
   always_ff @(posedge clk) begin
     if (!engine_rst_n) begin
-      issue_bin <= '0;
-      collect_bin <= '0;
-      issue_engine <= '0;
-      collect_engine <= '0;
-      running <= '0;
-      slot_full <= '0;
+      engine_bin <= '0;
+      running <= 1'b0;
+      slot_full <= 1'b0;
     end else begin
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        if (engine_start[engine]) running[engine] <= 1'b1;
-        if (engine_done[engine]) begin
-          running[engine]   <= 1'b0;
-          slot_full[engine] <= 1'b1;
-        end
-      end
-      if (|engine_start) begin
-        issue_bin <= issue_bin + 1'b1;
-        issue_engine <= (issue_engine == ENGINE_W'(ENGINES - 1)) ? '0 : issue_engine + 1'b1;
-      end
-      if (push) begin
-        slot_full[collect_engine] <= 1'b0;
-        collect_bin <= collect_bin + 1'b1;
-        collect_engine <= (collect_engine == ENGINE_W'(ENGINES - 1)) ? '0 : collect_engine + 1'b1;
+      if (engine_start) running <= 1'b1;
+      if (engine_done) begin
+        engine_bin <= engine_bin + 1'b1;
+        running <= 1'b0;
+        slot_full <= 1'b1;
+      end else if (push) begin
+        slot_full <= 1'b0;
       end
     end
   end
 
-  // The engine reads its bin in the cycle after start
   always_ff @(posedge clk) begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      if (engine_start[engine]) engine_bin[engine] <= index_t'(issue_bin);
-      if (engine_done[engine]) slot_seeds[engine] <= engine_seeds[engine];
-    end
+    if (engine_done) slot_seeds <= engine_seeds;
   end
 
   // Seed FIFOs and lanes
@@ -170,7 +147,7 @@ module lip_phgen_cs
         .rst_n    (engine_rst_n),
         .in_valid (push),
         .in_ready (seed_in_ready[lane]),
-        .in_data  (push_seeds),
+        .in_data  (slot_seeds),
         .out_valid(seed_valid[lane]),
         .out_ready(seed_ready[lane]),
         .out_data (lane_seed[lane]),

@@ -1,21 +1,23 @@
-// Per-line RCMC shift words of pass C. The geometry engines store the start
-// and slope of a group's four bins into one of two banks, and the words leave
-// one per line in bin order, tagged like the data. A bank is free for the
-// engines again once its fourth word has been taken.
+// Per-line RCMC shift words of pass C. The geometry engine stores the start
+// and slope of each bin of a group into one of two banks, and the bank is
+// full with its fourth bin. The words leave one per line in bin order,
+// tagged like the data, and a bank is free again once its fourth word has
+// been taken.
 module lip_phgen_shift
   import lip_pkg::*;
 #(
     parameter int GROUP_W = LOG2_N_MAX - 1
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      clear,
-    input  logic                      store,
-    input  logic                      store_bank,
-    input  logic              [ 95:0] start      [4],
-    input  logic              [ 63:0] slope      [4],
-    output logic              [  1:0] bank_full,
-           lip_shift_if.src           shift
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   clear,
+    input  logic                   store,
+    input  logic                   store_bank,
+    input  logic            [ 1:0] store_bin,
+    input  logic            [95:0] start,
+    input  logic            [63:0] slope,
+    output logic            [ 1:0] bank_full,
+           lip_shift_if.src        shift
 );
 
   localparam int BINS = 4;
@@ -31,10 +33,8 @@ module lip_phgen_shift
   // Banks
   always_ff @(posedge clk) begin
     if (store) begin
-      for (int index = 0; index < BINS; index++) begin
-        bank_start[store_bank][index] <= start[index];
-        bank_slope[store_bank][index] <= slope[index];
-      end
+      bank_start[store_bank][store_bin] <= start;
+      bank_slope[store_bank][store_bin] <= slope;
     end
   end
 
@@ -44,7 +44,7 @@ module lip_phgen_shift
       group <= '0;
       bin <= '0;
     end else begin
-      if (store) bank_full[store_bank] <= 1'b1;
+      if (store && store_bin == 2'(BINS - 1)) bank_full[store_bank] <= 1'b1;
       if (take) begin
         bin <= bin + 2'd1;
         if (bin == 2'd3) begin

@@ -294,7 +294,9 @@ module tb_phgen #(
   logic first_of_line;
   int phasor_beats;
   int line_pairs = 1;
+  int pass_beats = 0;
   int shift_waits;
+  int geometry_waits;
 
   assign first_of_line = (phasor_beats / 4) % line_pairs == 0;
   assign phasor_bus.ready = phasor_take && (!first_of_line || slot_loaded[phasor_beats%4]);
@@ -308,11 +310,19 @@ module tb_phgen #(
       slot_next <= '0;
       phasor_beats <= 0;
       shift_waits <= 0;
+      geometry_waits <= 0;
     end else begin
       phasor_take <= $urandom_range(0, 99) < ready_pct;
       shift_allow <= $urandom_range(0, 99) < shift_ready_pct;
       if (phasor_bus.valid && phasor_take && first_of_line && !slot_loaded[phasor_beats%4]) begin
         shift_waits <= shift_waits + 1;
+      end
+
+      // A cycle between the first and the last beat of the pass in which
+      // the sink would take a beat and none is taken
+      if (phasor_take && phasor_beats > 0 && phasor_beats < pass_beats &&
+          !(phasor_bus.valid && phasor_bus.ready)) begin
+        geometry_waits <= geometry_waits + 1;
       end
       if (phasor_bus.valid && phasor_bus.ready) begin
         phasor_beats <= phasor_beats + 1;
@@ -397,6 +407,25 @@ module tb_phgen #(
   int phasor_span;
   int lines_over;
 
+  // Geometry time of a group inside the unit, from the start of its first
+  // bin to the done of its last
+  int probe_cycle = 0;
+  int group_geo_cycles = 0;
+
+  always @(posedge clk) probe_cycle <= probe_cycle + 1;
+
+  if (BUILD == BUILD_RD) begin : g_rd_probe
+    int group_first = 0;
+
+    always @(posedge clk) begin
+      if (dut.geo_start && dut.geo_bin_number[1:0] == 2'd0) group_first <= probe_cycle;
+      if (dut.geo_done && dut.geo_bin_number[1:0] == 2'd3 &&
+          probe_cycle - group_first + 1 > group_geo_cycles) begin
+        group_geo_cycles <= probe_cycle - group_first + 1;
+      end
+    end
+  end
+
   task automatic test_pass_c(int log2_nr, int chirp_len, geometry_t cfg, int stop_after,
                              output int cycles);
     job_prm_t prm = '0;
@@ -420,6 +449,7 @@ module tb_phgen #(
     {prm.geo[8], prm.geo[7]} = cfg.phase1;
     {prm.geo[10], prm.geo[9]} = cfg.cell0;
     line_pairs = pairs;
+    pass_beats = beats;
     lines_over = 0;
     start_pass(PASS_C, prm);
     cycles = 0;
@@ -553,27 +583,33 @@ module tb_phgen #(
     test_pass_r(10, 128, 1'b1, 64'h0);
     test_pass_r(14, 8192, 1'b0, 64'hFFFF_FF80_0000_0001);
 
-    // Pass C at full rate with the smallest groups
+    // Pass C at full rate with the smallest groups, which may wait on geometry
     ready_pct = 100;
     shift_ready_pct = 100;
     cfg = make_geometry(8, 0.05, 0.5 - 1.0 / 1048576.0, 2, 1.2e8, 1500.0, 2.0e6);
     test_pass_c(8, 128, cfg, 0, cycles);
-    $display("pass C: %0d beats in %0d cycles, %0d waits for a shift word", 64 * 64 * 4, cycles,
-             shift_waits);
-    check(cycles < 64 * 64 * 4 + 1200, $sformatf("pass C too slow: %0d cycles", cycles));
+    $display("pass C at N_r 256, N_c 128: %0d beats in %0d cycles, %0d cycles waited on geometry",
+             pass_beats, phasor_span, geometry_waits);
     check(shift_waits == 0, $sformatf("pass C waited %0d cycles for shift words", shift_waits));
 
-    // One group ahead at N_r = 1,024 with the longest chirp, 256 beats a
-    // line, and shifts on both sides of the 64-cell limit
-    cfg = make_geometry(6, 0.25, 0.5 - 1.0 / 1048576.0, 2, 1.2e8, 1500.0, 300.0);
+    // Smallest full-rate size, N_r = 1,024 with the longest chirp and the
+    // fewest pulses, 256 beats a line, shifts on both sides of the 64-cell limit
+    cfg = make_geometry(8, 0.25, 0.5 - 1.0 / 1048576.0, 2, 1.2e8, 1500.0, 300.0);
+    group_geo_cycles = 0;
     test_pass_c(10, 512, cfg, 0, cycles);
-    $display("pass C at N_r 1024, N_c 512: %0d beats in %0d cycles from the first, %0d waits",
-             16 * 1024, phasor_span, shift_waits);
-    $display("pass C at N_r 1024, N_c 512: %0d of 64 lines start above 64 cells", lines_over);
+    $display("pass C at N_r 1024, N_c 512: %0d beats in %0d cycles from the first, %0d cycles",
+             pass_beats, phasor_span, geometry_waits);
+    $display("  waited on geometry, %0d of them for a shift word", shift_waits);
+    $display("pass C at N_r 1024, N_c 512: at most %0d cycles of geometry a group",
+             group_geo_cycles);
+    $display("pass C at N_r 1024, N_c 512: %0d of %0d lines start above 64 cells", lines_over,
+             pass_beats / 256);
+    check(geometry_waits == 0, $sformatf(
+          "pass C at N_r 1024 waited %0d cycles on geometry", geometry_waits));
     check(shift_waits == 0, $sformatf("pass C waited %0d cycles for shift words", shift_waits));
-    check(phasor_span <= 16 * 1024 + 16, $sformatf(
-          "pass C at N_r 1024: %0d cycles for %0d beats", phasor_span, 16 * 1024));
-    check(lines_over > 0 && lines_over < 64, $sformatf(
+    check(phasor_span <= pass_beats + 16, $sformatf(
+          "pass C at N_r 1024: %0d cycles for %0d beats", phasor_span, pass_beats));
+    check(lines_over > 0 && lines_over < pass_beats / 256, $sformatf(
           "pass C at N_r 1024: %0d lines above 64 cells", lines_over));
 
     // Centroid at -PRF/2 with ambiguity -3, backpressure on both outputs

@@ -24,6 +24,9 @@
   } cs_job_t;
 
   int cs_ready_pct[3] = '{70, 70, 70};
+  int cs_open_delay[3] = '{0, 0, 0};
+  int cs_waits[3];
+  int cs_beats;
   logic [2:0] cs_take;
   int cs_received[3];
   int cs_first[3];
@@ -76,13 +79,31 @@
     return job;
   endfunction
 
-  // Per-lane sinks, each with its own backpressure
+  // Per-lane sinks, each with its own backpressure. A lane with an opening
+  // delay takes nothing until that many cycles after the first Φ1 phasor,
+  // as the FFTs between the multiplies of the S2 chain hold their streams back.
   always @(posedge clk) begin
     if (!rst_n) begin
       cs_take <= '0;
     end else if (BUILD == BUILD_CS) begin
       for (int lane = 0; lane < 3; lane++) begin
-        cs_take[lane] <= $urandom_range(0, 99) < cs_ready_pct[lane];
+        cs_take[lane] <= $urandom_range(0, 99) < cs_ready_pct[lane] &&
+            (cs_open_delay[lane] == 0 ||
+             cs_received[0] > 0 && cs_cycle - cs_first[0] >= cs_open_delay[lane]);
+      end
+    end
+  end
+
+  // Start to done of the engine inside the unit
+  int cs_engine_cycles = 0;
+
+  if (BUILD == BUILD_CS) begin : g_cs_probe
+    int engine_first = 0;
+
+    always @(posedge clk) begin
+      if (dut.g_cs.u_cs.engine_start) engine_first <= cs_cycle;
+      if (dut.g_cs.u_cs.engine_done && cs_cycle - engine_first + 1 > cs_engine_cycles) begin
+        cs_engine_cycles <= cs_cycle - engine_first + 1;
       end
     end
   end
@@ -90,6 +111,15 @@
   always @(posedge clk) begin
     cs_cycle <= cs_cycle + 1;
     if (rst_n && cs_checking) begin
+      // A cycle between the first and the last phasor of a lane in which its
+      // sink would take a phasor and none is offered
+      if (cs_take[0] && cs_received[0] > 0 && cs_received[0] < cs_beats && !phasor1_bus.valid)
+        cs_waits[0]++;
+      if (cs_take[1] && cs_received[1] > 0 && cs_received[1] < cs_beats && !phasor2_bus.valid)
+        cs_waits[1]++;
+      if (cs_take[2] && cs_received[2] > 0 && cs_received[2] < cs_beats && !phasor3_bus.valid)
+        cs_waits[2]++;
+
       if (phasor1_bus.valid && phasor1_bus.ready) check_cs_beat(0, phasor1_bus.phasor[0],
                                                               phasor1_bus.win_idx[0],
                                                               phasor1_bus.last, phasor1_bus.tag);
@@ -173,7 +203,9 @@
     int beats = line_len << job.log2_np;
     int cycles = 0;
     cs_job = job;
+    cs_beats = beats;
     cs_received = '{0, 0, 0};
+    cs_waits = '{0, 0, 0};
     cs_checking = 1'b1;
     start_pass(PASS_S2, cs_prm(job));
     while ((cs_received[0] < beats || cs_received[1] < beats || cs_received[2] < beats) &&
@@ -239,12 +271,32 @@
     job = make_cs_job(8, 6, 64, 0.24, 7000.0, 1200.0, 30.0e6, 900.0e3, 15.0e6, -0.5, -3, 90.0);
     test_pass_s2(job, 0, 1'b0, rate);
 
-    // Full rate at the smallest lines
+    // Full rate at the smallest lines, which may wait on geometry
     cs_ready_pct = '{100, 100, 100};
     job = make_cs_job(8, 6, 128, 0.0555, 7100.0, 1700.0, 60.0e6, 850.0e3, 30.0e6, 0.1, 0, 128.0);
     test_pass_s2(job, 0, 1'b0, rate);
-    $display("pass S2: at least %0.4f phasors per cycle on every phase at N_r 256", rate);
-    check(rate > 0.99, $sformatf("pass S2 rate %0.4f at N_r 256", rate));
+    $display("pass S2 at N_r 256: at least %0.4f phasors per cycle on every phase, waits %0d %0d %0d",
+             rate, cs_waits[0], cs_waits[1], cs_waits[2]);
+
+    // Smallest full-rate size, N_r = 1,024, the Φ2 and Φ3 sinks opening
+    // about one and two lip_fft latencies (2,122 cycles at 1,024 points)
+    // plus a multiply after Φ1
+    cs_open_delay = '{0, 2150, 4300};
+    cs_engine_cycles = 0;
+    job = make_cs_job(10, 6, 512, 0.0555, 7100.0, 1700.0, 60.0e6, 850.0e3, 30.0e6, 0.15, 0, 256.0);
+    test_pass_s2(job, 0, 1'b0, rate);
+    cs_open_delay = '{0, 0, 0};
+    $display("pass S2 at N_r 1024: at least %0.4f phasors per cycle on every phase, waits %0d %0d %0d",
+             rate, cs_waits[0], cs_waits[1], cs_waits[2]);
+    $display("pass S2 at N_r 1024: engine at most %0d cycles a bin from start to done",
+             cs_engine_cycles);
+    check(cs_waits[0] == 0 && cs_waits[1] == 0 && cs_waits[2] == 0, $sformatf(
+          "pass S2 at N_r 1024 waited %0d, %0d and %0d cycles on geometry",
+          cs_waits[0],
+          cs_waits[1],
+          cs_waits[2]
+          ));
+    check(rate > 0.9999, $sformatf("pass S2 rate %0.4f at N_r 1024", rate));
 
     // One 16,384-sample line per bin
     cs_ready_pct = '{90, 90, 90};
