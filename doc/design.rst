@@ -311,9 +311,9 @@ pass C has the same order.
 as the data, with the window table index of each beat's bin, and ``lip_spmul``
 joins the two streams beat by beat. The phasors of the next group are loaded
 with the last beat of the current one, so a pass C runs one beat per cycle
-across group boundaries as long as the geometry engines are a group ahead. It also sends ``lip_rcmc`` one shift word
-per line on ``lip_shift_if``, with the line's tag, in line order, as the
-RCMC unit note describes.
+across group boundaries as long as the geometry engine is a group ahead. It
+also sends ``lip_rcmc`` one shift word per line on ``lip_shift_if``, with the
+line's tag, in line order, as the RCMC unit note describes.
 
 In the CS build ``lip_phgen`` has three more ``lip_phasor_if`` ports, one
 for each multiply of pass S2, and ``lip_spmul`` joins each with its own data
@@ -322,12 +322,9 @@ bins 0 to N_p - 1 in order, with ``last`` on the final sample of a bin and the
 low bits of the bin in ``tag``. The Φ2 stream gives the range window entry of
 each FFT bin in ``win_idx``, and the Φ3 stream the azimuth window entry of the
 Doppler bin. The three streams run independently, and a queue of six bins'
-seeds for each lets the geometry engines work ahead of the slowest one. Three
-engines take the bins in turn, each with its own 150-bit multiplier, which
-keeps up with lines of 256 samples (``test-phgen-cs`` measures one phasor per
-cycle on every stream at N_r = 256).
+seeds for each lets the geometry engine work ahead of the slowest one.
 
-Each CS engine (``lip_phgen_cs_geo``) is built from three parts, so that each
+The CS engine (``lip_phgen_cs_geo``) is built from three parts, so that each
 can be laid out alone. ``lip_phgen_geo`` finds x, D and S of the bin as in the
 RD build. ``lip_phgen_cs_seed`` runs the seed program, that is the operand
 selection, the 150-bit adds, the division for P1 and the seed sums.
@@ -355,6 +352,50 @@ final add registers the product.
 
 Pass S2 in ``lip_spmul`` ends when all three outputs have passed their last
 beat, and in ``lip_phgen`` when all three phasor streams have.
+
+Geometry engines. Each build has a single geometry engine, which takes the
+Doppler bins of a pass one at a time and in order. One engine keeps pass C and
+pass S2 at full rate for every job of 1,024 range samples or more, which is
+every segment size of the requirements. The bound comes from the shortest
+line the interface accepts at that size:
+
+* In pass C a group of four bins streams at one beat of two cells per cycle,
+  so it lasts 2 N_v cycles, where N_v = N_r - N_c is the number of valid
+  cells. SUBMIT accepts N_c up to N_r/2, so at N_r = 1,024 a group lasts at
+  least 1,024 cycles and the engine must deliver a bin every 256 cycles.
+  ``lip_phgen_geo`` takes 213 cycles from start to done. The running flag
+  clears with done and the next bin starts a cycle later, so a group of
+  geometry takes 856 cycles.
+* In pass S2 each phase stream takes N_r phasors per bin, so at N_r = 1,024
+  the engine has 1,024 cycles per bin. ``lip_phgen_cs_geo`` takes 503.
+
+The 213, 856 and 503 cycles are the worst cases that ``test-phgen`` prints.
+
+The engine writes each bin into the bank of its group as it finishes, and the
+bank counts as full with the fourth bin, for the phasor side and for
+``lip_phgen_shift`` alike. With two banks the engine works on group g + 1
+while group g streams, and at the bound it gains 168 cycles a group until it
+is two groups ahead. In S2 the seeds wait in a one-bin slot until all three
+seed queues have room. The Φ3 stream runs about two ``lip_fft`` latencies
+behind Φ1 (about 4,300 cycles at N_r = 1,024), and the six-bin queues cover
+that. The unit never counts engine cycles. It takes the latency from the
+start and done handshake, and the bin number it drives moves only on done.
+The margin at the bound is 42 cycles a bin in pass C and about 520 in S2, so
+a register stage or two added to the engines does not cost rate.
+
+Jobs below 1,024 range samples are legal and bit-exact, but pass C and S2 may
+wait on geometry there. At N_r = 256 with N_c = 128 a pass-C group lasts 256
+cycles against 856 of geometry, and an S2 line lasts 256 cycles against about
+500, so those passes run at roughly a third and a half of full rate. Such sizes
+serve short tests, and each extra CS engine would cost about 119,000 cells.
+
+``test-phgen`` measures the waits. From the first phasor of a pass to its
+last, it counts the cycles in which the sink would take a phasor and none is
+taken (in pass C this includes a first beat held for its line's shift word).
+The wait for the first group or bin, before the first phasor, is not counted.
+The count must be zero in pass C at N_r = 1,024 with N_c = 512 and in S2 at
+N_r = 1,024, where the Φ2 and Φ3 sinks open 2,150 and 4,300 cycles after the
+first Φ1 phasor. The counts at N_r = 256 are printed without a limit.
 
 Memory sources
 --------------

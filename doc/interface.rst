@@ -712,6 +712,9 @@ first failing check gives the reason:
      - 13
      - the jobs queued or active plus the records waiting are fewer than 16
 
+Jobs below 1,024 range samples are legal and bit-exact, and may run pass C or
+S2 below full rate.
+
 An accepted SUBMIT or UPDATE reads REASON 0.
 
 The checks see the queue as it stands in the request cycle, which is the

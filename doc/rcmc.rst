@@ -20,13 +20,13 @@ per cycle.
 Shift words
 -----------
 
-The four geometry engines of ``lip_phgen`` compute one group of bins at a
-time and store the results in two banks, so the engines work on group g + 1
+The geometry engine of ``lip_phgen`` computes the bins of a group one at a
+time and stores the results in two banks, so the engine works on group g + 1
 while group g streams. Each bank holds, per bin, the phase start and slope
 for the phasor stream and the shift start H0 (Q32.64, 96 bits) and slope H1
 (Q0.64) for ``lip_rcmc``. H0 is the product of CELL0 and S, formed on the
 engine's shared three-stage multiplier like the two phase terms, so the
-engine takes at most 213 cycles per group.
+engine takes 213 cycles per bin and 856 per group.
 
 ``lip_phgen_shift`` sends the shift words of a bank one per line, in bin
 order, through an output register. A bank is free for the engines again only
@@ -54,10 +54,10 @@ when the phasor side has loaded it and its fourth shift word has been taken.
 ``lip_rcmc`` keeps one waiting word per bin and takes the word of a bin's
 next line as soon as the first beat of its current line has been issued. The
 word for group g + 1 is therefore in place about one group before it is
-needed. At the smallest groups (N_r = 256, N_c = 128, 256 beats a group) the
-engines still finish a group in 213 cycles, and at N_r = 1,024 with
-N_c = 512 a group is 1,024 beats, so pass C never waits for a shift word
-after the first group.
+needed. At N_r = 1,024 with N_c = 512 a group is 1,024 beats against 856
+cycles of geometry, so from that size up pass C never waits for a shift word
+after the first group. Smaller groups may wait, as the design notes on the
+geometry engines explain.
 
 Window buffer
 -------------
@@ -131,8 +131,8 @@ Verification
    * - ``test-phgen``
      - every shift word and tag against the geometry of the specification,
        centroid near +PRF/2 and -PRF/2 with ambiguity numbers, shifts above
-       64 cells, and no wait for a shift word at full rate with the smallest
-       groups and at N_r = 1,024 with N_c = 512
+       64 cells, no wait for a shift word at full rate with the smallest
+       groups, and no wait on geometry at all at N_r = 1,024 with N_c = 512
    * - ``test-route``
      - pass C stream from ``lip_ct`` through ``lip_rcmc`` and ``lip_spmul``
        back to ``lip_ct`` under independent backpressure

@@ -316,8 +316,9 @@ Units and model:
 | `test-ingest` | beats taken per cycle, both channels at one sample per cycle, W ready 40 % of cycles | RD 1.000, CS 0.999 | 1 |
 | `test-out` | samples per cycle into the output pass, every format | 8,192 beats in 8,205 cycles, setup after the start included | 2 |
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
-| `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited for a shift word | 0 | |
-| `test-phgen` | pass S2 phasors per cycle on each phase, N_r = 256 | 1.0000 | 1 |
+| `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited on geometry after the first beat, shift words included | 0 (65,536 beats in 65,536 cycles) | 0 |
+| `test-phgen` | pass S2 at N_r = 1,024, Φ2 and Φ3 sinks opened 2,150 and 4,300 cycles late: cycles waited on geometry after each stream's first phasor | 0, 0, 0 | 0 |
+| `test-phgen` | cycles waited on geometry at N_r = 256, pass C (N_c = 128) and pass S2 | 37,800 of 54,184 cycles; 15,624 per stream (0.5119 phasors per cycle) | none below 1,024 samples |
 | `test-spmul` | pass S2 samples per cycle on each lane | 1.000 | 1 |
 | `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
 | `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
