@@ -1,4 +1,4 @@
-// Cover points of the geometry engine
+// Cover points of lip_phgen and its geometry engines
 module lip_phgen_geo_cov (
     input logic        clk,
     input logic        rst_n,
@@ -23,4 +23,41 @@ bind lip_phgen_geo lip_phgen_geo_cov u_geo_cov (
     .start(start),
     .dc_frac(dc_frac),
     .dc_ambig(dc_ambig)
+);
+
+// Geometry ahead of the streams
+module lip_phgen_ahead_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] bank_full
+);
+
+  phgen_geo_two_groups_ahead: cover property (@(posedge clk) disable iff (!rst_n)
+      bank_full == 2'b11);
+
+endmodule
+
+bind lip_phgen lip_phgen_ahead_cov u_ahead_cov (
+    .clk(clk),
+    .rst_n(unit_rst_n),
+    .bank_full(bank_full)
+);
+
+module lip_phgen_cs_ahead_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       slot_full,
+    input logic [2:0] seed_in_ready
+);
+
+  phgen_cs_seeds_wait_for_room: cover property (@(posedge clk) disable iff (!rst_n)
+      slot_full && !(&seed_in_ready));
+
+endmodule
+
+bind lip_phgen_cs lip_phgen_cs_ahead_cov u_ahead_cov (
+    .clk(clk),
+    .rst_n(engine_rst_n),
+    .slot_full(slot_full),
+    .seed_in_ready(seed_in_ready)
 );
