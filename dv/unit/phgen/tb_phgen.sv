@@ -638,7 +638,7 @@ module tb_phgen #(
   // First-failure stop and cycle watchdog
   tb_watchdog #(
       .NAME      ("phgen"),
-      .LIMIT     ((BUILD == BUILD_CS) ? 64'd900_000 : 64'd3_000_000),
+      .LIMIT     ((BUILD == BUILD_CS) ? 64'd2_000_000 : 64'd3_000_000),
       .SLOW_SCALE(64)
   ) u_watchdog (
       .clk        (clk),

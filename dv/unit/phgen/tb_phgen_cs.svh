@@ -278,12 +278,12 @@
     $display("pass S2 at N_r 256: at least %0.4f phasors per cycle on every phase, waits %0d %0d %0d",
              rate, cs_waits[0], cs_waits[1], cs_waits[2]);
 
-    // Smallest full-rate size, N_r = 1,024, the Φ2 and Φ3 sinks opening
-    // about one and two lip_fft latencies (2,122 cycles at 1,024 points)
-    // plus a multiply after Φ1
+    // Smallest full-rate size, N_r = 1,024 with the fewest pulses. The Φ2
+    // and Φ3 sinks open about one and two lip_fft latencies (2,122 cycles at
+    // 1,024 points) plus a multiply after Φ1.
     cs_open_delay = '{0, 2150, 4300};
     cs_engine_cycles = 0;
-    job = make_cs_job(10, 6, 512, 0.0555, 7100.0, 1700.0, 60.0e6, 850.0e3, 30.0e6, 0.15, 0, 256.0);
+    job = make_cs_job(10, 8, 512, 0.0555, 7100.0, 1700.0, 60.0e6, 850.0e3, 30.0e6, 0.15, 0, 256.0);
     test_pass_s2(job, 0, 1'b0, rate);
     cs_open_delay = '{0, 0, 0};
     $display("pass S2 at N_r 1024: at least %0.4f phasors per cycle on every phase, waits %0d %0d %0d",
