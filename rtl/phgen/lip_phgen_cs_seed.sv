@@ -1,8 +1,9 @@
-// Seed program of one CS geometry engine. It waits for the bin's x, D and
-// S = 1/D - 1 from lip_phgen_geo, then runs a fixed program of signed
-// multiplies (on lip_phgen_cs_mul, outside this module), wide adds in three
-// 50-bit steps and one restoring division for a_m * alpha, and gives the
-// start values, steps and second differences of the Φ1, Φ2 and Φ3 recurrences.
+// Seed program of one CS geometry engine. It registers the job words in the
+// cycle after start and waits for the bin's x, D and S = 1/D - 1 from
+// lip_phgen_geo. It then runs a fixed program of signed multiplies (on
+// lip_phgen_cs_mul, outside this module), wide adds in three 50-bit steps and
+// one restoring division for a_m * alpha, and gives the start values, steps
+// and second differences of the Φ1, Φ2 and Φ3 recurrences.
 module lip_phgen_cs_seed
   import lip_pkg::*;
   import lip_phgen_cs_pkg::*;
@@ -43,6 +44,7 @@ module lip_phgen_cs_seed
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_LOAD,
     ST_GEO,
     ST_RUN,
     ST_DONE
@@ -107,6 +109,35 @@ module lip_phgen_cs_seed
   logic p1_negative;
   index_t win_idx;
 
+  // Job words, taken in the cycle after start
+  log2n_t log2_nr_q;
+  count_t chirp_len_q;
+  logic [63:0] chirp_a_q;
+  logic [63:0] phase0_q;
+  logic [63:0] phase1_q;
+  logic [63:0] cell0_q;
+  logic [63:0] eref_q;
+  logic [63:0] sref_q;
+  logic [63:0] cellref_q;
+  logic [63:0] g_word_q;
+  logic [63:0] w_word_q;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_LOAD) begin
+      log2_nr_q <= log2_nr;
+      chirp_len_q <= chirp_len;
+      chirp_a_q <= chirp_a;
+      phase0_q <= phase0;
+      phase1_q <= phase1;
+      cell0_q <= cell0;
+      eref_q <= eref;
+      sref_q <= sref;
+      cellref_q <= cellref;
+      g_word_q <= g_word;
+      w_word_q <= w_word;
+    end
+  end
+
   // Job constants, and |a| as a 64-bit negation ahead of its use
   wide_t g_wide;
   wide_t w_wide;
@@ -116,15 +147,15 @@ module lip_phgen_cs_seed
   wide_t chirp_half;
   wide_t chirp_frac;
 
-  assign g_wide = SEED_W'(signed'(g_word));
-  assign w_wide = SEED_W'(signed'(w_word));
-  assign eref_wide = SEED_W'(eref);
-  assign cellref_wide = SEED_W'(cellref);
-  assign sref_one = SEED_W'({1'b1, sref});
-  assign chirp_half = SEED_W'(chirp_len) <<< 31;
-  assign chirp_frac = SEED_W'(chirp_len) <<< (63 - int'(log2_nr));
+  assign g_wide = SEED_W'(signed'(g_word_q));
+  assign w_wide = SEED_W'(signed'(w_word_q));
+  assign eref_wide = SEED_W'(eref_q);
+  assign cellref_wide = SEED_W'(cellref_q);
+  assign sref_one = SEED_W'({1'b1, sref_q});
+  assign chirp_half = SEED_W'(chirp_len_q) <<< 31;
+  assign chirp_frac = SEED_W'(chirp_len_q) <<< (63 - int'(log2_nr_q));
 
-  always_ff @(posedge clk) chirp_abs <= chirp_a[63] ? 64'(~chirp_a) + 64'd1 : chirp_a;
+  always_ff @(posedge clk) chirp_abs <= chirp_a_q[63] ? 64'(~chirp_a_q) + 64'd1 : chirp_a_q;
 
   // Program
   kind_t kind;
@@ -215,7 +246,7 @@ module lip_phgen_cs_seed
       6'd15: begin
         kind = OP_ADD;
         op_a = chirp_half;
-        op_b = ~SEED_W'(cell0);
+        op_b = ~SEED_W'(cell0_q);
         op_cin = 1'b1;
       end
       6'd16: begin
@@ -236,7 +267,7 @@ module lip_phgen_cs_seed
       6'd19: begin
         kind = OP_ADD;
         op_a = cr_s;
-        op_b = ~SEED_W'(cell0);
+        op_b = ~SEED_W'(cell0_q);
         op_cin = 1'b1;
       end
       // q = W (1 - Y) D / D_ref / N_r^2
@@ -252,19 +283,19 @@ module lip_phgen_cs_seed
       6'd22: begin
         op_a = v_value;
         op_b = sref_one;
-        op_shift = 7'(64 + 2 * int'(log2_nr));
+        op_shift = 7'(64 + 2 * int'(log2_nr_q));
       end
       // l = CELLREF (S - SREF) / N_r + N_c / (2 N_r)
       6'd23: begin
         kind = OP_ADD;
         op_a = s_value;
-        op_b = ~SEED_W'(sref);
+        op_b = ~SEED_W'(sref_q);
         op_cin = 1'b1;
       end
       6'd24: begin
         op_a = cellref_wide;
         op_b = s_diff;
-        op_shift = 7'(32 + int'(log2_nr));
+        op_shift = 7'(32 + int'(log2_nr_q));
       end
       6'd25: begin
         kind = OP_ADD;
@@ -299,12 +330,12 @@ module lip_phgen_cs_seed
         op_cin = 1'b1;
       end
       6'd31: begin
-        op_a = SEED_W'(phase0);
+        op_a = SEED_W'(phase0_q);
         op_b = dd;
         op_shift = 7'd32;
       end
       6'd32: begin
-        op_a = SEED_W'(phase1);
+        op_a = SEED_W'(phase1_q);
         op_b = dd;
         op_shift = 7'd32;
       end
@@ -379,7 +410,7 @@ module lip_phgen_cs_seed
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      state <= start ? ST_GEO : ST_IDLE;
+      state <= start ? ST_LOAD : ST_IDLE;
       step  <= '0;
       pc    <= '0;
       done  <= 1'b0;
@@ -387,6 +418,8 @@ module lip_phgen_cs_seed
       done <= 1'b0;
       unique case (state)
         ST_IDLE: ;
+
+        ST_LOAD: state <= ST_GEO;
 
         ST_GEO: begin
           if (geo_done) begin
@@ -477,7 +510,7 @@ module lip_phgen_cs_seed
               if (step == '0) begin
                 remainder <= m_value;
                 divisor <= REM_W'(u_value);
-                p1_negative <= chirp_a[63] ^ alpha[SEED_W-1];
+                p1_negative <= chirp_a_q[63] ^ alpha[SEED_W-1];
                 quotient <= '0;
               end else if (step == 7'd1) begin
                 if (trial_fits) begin
@@ -506,9 +539,9 @@ module lip_phgen_cs_seed
               seeds.step1 <= c1[63:0] + p1[63:0];
               seeds.second1 <= {p1[62:0], 1'b0};
               seeds.step2_low <= q_value[63:0] + l_value[63:0];
-              phase2_q_shifted <= q_value[63:0] << (2 * int'(log2_nr) - 2);
-              phase2_l_shifted <= l_value[63:0] << (int'(log2_nr) - 1);
-              step2_q_shifted <= q_value[63:0] << log2_nr;
+              phase2_q_shifted <= q_value[63:0] << (2 * int'(log2_nr_q) - 2);
+              phase2_l_shifted <= l_value[63:0] << (int'(log2_nr_q) - 1);
+              step2_q_shifted <= q_value[63:0] << log2_nr_q;
               seeds.second2 <= {q_value[62:0], 1'b0};
               seeds.phase3 <= f0[63:0] + c30[63:0];
               step3_part <= f1[63:0] + c31[63:0];

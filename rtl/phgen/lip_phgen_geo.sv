@@ -1,8 +1,9 @@
-// Geometry engine for one Doppler bin. From the bin number and the geometry
-// words it finds the bin's frequency and window entry, then x, D = sqrt(1-x),
-// 1-D = x/(1+D) and 1/D-1 = (1-D)/D with restoring digit recurrences, and
-// the start values and slopes of the filter phase and the RCMC shift. One
-// shared multiplier and one recurrence step per cycle take about 210 cycles.
+// Geometry engine for one Doppler bin. It registers the bin number and the
+// geometry words in the cycle after start, finds the bin's frequency and
+// window entry, then x, D = sqrt(1-x), 1-D = x/(1+D) and 1/D-1 = (1-D)/D with
+// restoring digit recurrences, and the start values and slopes of the filter
+// phase and the RCMC shift. One shared multiplier and one recurrence step per
+// cycle take 214 cycles from start to done.
 module lip_phgen_geo
   import lip_pkg::*;
 (
@@ -39,6 +40,7 @@ module lip_phgen_geo
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_LOAD,
     ST_BIN,
     ST_BETA,
     ST_SQUARE,
@@ -51,6 +53,29 @@ module lip_phgen_geo
 
   state_t state;
   logic [6:0] step;
+
+  // Job and bin words, taken in the cycle after start
+  index_t bin_q;
+  log2n_t log2_np_q;
+  logic [31:0] beta_q;
+  logic [31:0] dc_frac_q;
+  logic [7:0] dc_ambig_q;
+  logic [63:0] phase0_q;
+  logic [63:0] phase1_q;
+  logic [63:0] cell0_q;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_LOAD) begin
+      bin_q <= bin;
+      log2_np_q <= log2_np;
+      beta_q <= beta;
+      dc_frac_q <= dc_frac;
+      dc_ambig_q <= dc_ambig;
+      phase0_q <= phase0;
+      phase1_q <= phase1;
+      cell0_q <= cell0;
+    end
+  end
 
   // Shared multiplier
   logic [MUL_A_W-1:0] mul_a;
@@ -80,13 +105,13 @@ module lip_phgen_geo
   logic signed [NU_W-1:0] nu;
   logic [NU_W-1:0] nu_abs;
 
-  assign dc_round = (34'(signed'(dc_frac)) + (34'sd1 <<< (32 - int'(log2_np))) - 34'sd1) >>>
-      (32 - int'(log2_np));
-  assign half_band = NU_W'(1) <<< (log2_np - 1);
+  assign dc_round = (34'(signed'(dc_frac_q)) + (34'sd1 <<< (32 - int'(log2_np_q))) - 34'sd1) >>>
+      (32 - int'(log2_np_q));
+  assign half_band = NU_W'(1) <<< (log2_np_q - 1);
   assign low_bin = NU_W'(dc_round) - half_band;
-  assign bin_mask = LOG2_N_MAX'((1 << log2_np) - 1);
-  assign entry = (bin - index_t'(low_bin)) & bin_mask;
-  assign nu = (NU_W'(signed'(dc_ambig)) <<< log2_np) + low_bin + NU_W'(entry);
+  assign bin_mask = LOG2_N_MAX'((1 << log2_np_q) - 1);
+  assign entry = (bin_q - index_t'(low_bin)) & bin_mask;
+  assign nu = (NU_W'(signed'(dc_ambig_q)) <<< log2_np_q) + low_bin + NU_W'(entry);
   assign nu_abs = nu[NU_W-1] ? NU_W'(-nu) : NU_W'(nu);
 
   // Recurrence registers
@@ -139,7 +164,7 @@ module lip_phgen_geo
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      state <= start ? ST_BIN : ST_IDLE;
+      state <= start ? ST_LOAD : ST_IDLE;
       step  <= '0;
       done  <= 1'b0;
     end else begin
@@ -147,10 +172,12 @@ module lip_phgen_geo
       unique case (state)
         ST_IDLE: ;
 
+        ST_LOAD: state <= ST_BIN;
+
         ST_BIN: begin
           win_idx <= entry;
           mul_a <= MUL_A_W'(nu_abs);
-          mul_b <= MUL_B_W'(beta);
+          mul_b <= MUL_B_W'(beta_q);
           step <= '0;
           state <= ST_BETA;
         end
@@ -159,8 +186,8 @@ module lip_phgen_geo
         ST_BETA: begin
           step <= step + 1'b1;
           if (step == 7'(MUL_LAT)) begin
-            mul_a <= MUL_A_W'(64'(mul_prod << (32 - int'(log2_np))));
-            mul_b <= 64'(mul_prod << (32 - int'(log2_np)));
+            mul_a <= MUL_A_W'(64'(mul_prod << (32 - int'(log2_np_q))));
+            mul_b <= 64'(mul_prod << (32 - int'(log2_np_q)));
             step  <= '0;
             state <= ST_SQUARE;
           end
@@ -253,12 +280,12 @@ module lip_phgen_geo
           unique case (step)
             7'd0: begin
               mul_a <= MUL_A_W'(root);
-              mul_b <= phase0;
+              mul_b <= phase0_q;
             end
-            7'd1: mul_b <= phase1;
+            7'd1: mul_b <= phase1_q;
             7'd2: begin
               mul_a <= MUL_A_W'(quotient);
-              mul_b <= cell0;
+              mul_b <= cell0_q;
             end
             default: ;
           endcase
