@@ -246,7 +246,9 @@ module lip_phgen_geo
           end
         end
 
-        // S = floor(E * 2^64 / D), saturated
+        // S = floor(E * 2^64 / D), saturated. A saturated S still runs all
+        // 64 steps and is replaced at the end, because lip_phgen collects the
+        // four engines of a group in the cycle they all finish.
         ST_SHIFT: begin
           if (step == '0) begin
             remainder <= REM_W'(quotient);
@@ -254,10 +256,6 @@ module lip_phgen_geo
             shift_saturates <= {1'b0, quotient} >= root;
             quotient <= '0;
             step <= 7'd1;
-          end else if (step == 7'd1 && shift_saturates) begin
-            quotient <= '1;
-            step <= '0;
-            state <= ST_OUTPUT;
           end else begin
             if (trial_fits) begin
               remainder <= trial_diff;
@@ -268,6 +266,7 @@ module lip_phgen_geo
             end
             step <= step + 1'b1;
             if (step == 7'(QUOT_STEPS)) begin
+              if (shift_saturates) quotient <= '1;
               step  <= '0;
               state <= ST_OUTPUT;
             end
