@@ -188,14 +188,23 @@ at +1,030.8 ps, ``lip_out`` at +478.8 ps and ``lip_rcmc`` at +773.2 ps. The
 cuts are at existing registers and each unit is the same cycle for cycle
 (see "Unit layout"). The split CS geometry engines are in the CS build only,
 and the CS build has not been synthesized at full size since the split.
-``make synth-phgen-cs`` times one split CS geometry engine (119,573 cells,
-commit ``7def1a6``). With the port delays from a flip-flop clock pin it
-misses 3.0 ns by 448.7 ps. Every failing path starts at the ``log2_np``
-input and runs through the centroid rounding and bin arithmetic of
+
+``make synth-phgen-cs`` times one split CS geometry engine alone. On the RTL
+of ``7def1a6`` it missed 3.0 ns by 448.7 ps, because every path from the
+``log2_np`` input ran through the centroid rounding and bin arithmetic of
 ``lip_phgen_geo`` into its multiplier operand register ``mul_a``, 2.49 ns of
-logic behind the 900 ps input budget. In the unit ``log2_np`` comes straight
-from a register of ``lip_phgen_cs``, so the budget is pessimistic for this
-port, but no exception covers it and the engine does not register it.
+logic behind the 900 ps input budget. The engines now load the bin and the job
+words into registers of their own in the cycle after ``start`` (see
+"Streams between units" in the design document), so that arithmetic starts at
+a register and no timing exception is needed. On the RTL of ``6eb1840``
+``make synth-phgen-cs`` meets 3.0 ns with +151.1 ps (121,348 cells). Its worst
+path lies inside the seed program, from ``f0`` through the 64-bit seed sum
+into ``seeds.phase3``. ``make synth-phgen`` on the same RTL gives +279.6 ps
+for ``lip_phgen`` at ``LOG2_N`` 10 (307,151 cells), from the state register of
+geometry engine 3 to the remainder of its square root and division, and
++1,005.3 ps for ``lip_spmul`` (59,340 cells). The full-size ``make synth-rd``
+figures above are from the RTL before this change and have not been taken
+again.
 
 The worst RD unit path is in ``lip_seq``, from the staging bank port
 (``job.stage``) into the completion record store, +226.9 ps. ``lip_seq`` has

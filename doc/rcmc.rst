@@ -26,7 +26,7 @@ while group g streams. Each bank holds, per bin, the phase start and slope
 for the phasor stream and the shift start H0 (Q32.64, 96 bits) and slope H1
 (Q0.64) for ``lip_rcmc``. H0 is the product of CELL0 and S, formed on the
 engine's shared three-stage multiplier like the two phase terms, so the
-engine takes at most 213 cycles per group.
+engine takes 214 cycles per group.
 
 ``lip_phgen_shift`` sends the shift words of a bank one per line, in bin
 order, through an output register. A bank is free for the engines again only
@@ -55,7 +55,7 @@ when the phasor side has loaded it and its fourth shift word has been taken.
 next line as soon as the first beat of its current line has been issued. The
 word for group g + 1 is therefore in place about one group before it is
 needed. At the smallest groups (N_r = 256, N_c = 128, 256 beats a group) the
-engines still finish a group in 213 cycles, and at N_r = 1,024 with
+engines still finish a group in 214 cycles, and at N_r = 1,024 with
 N_c = 512 a group is 1,024 beats, so pass C never waits for a shift word
 after the first group.
 

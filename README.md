@@ -442,14 +442,6 @@ finished, so this tree is not a release.
   unit meets 3.0 ns alone and linked. `make synth-cs` has not been run since
   the units were split for layout and the ports were timed from a flip-flop
   clock pin, so its columns in the table are from the earlier RTL.
-  `make synth-phgen-cs`, which times one split CS geometry engine alone,
-  misses 3.0 ns by 448.7 ps. Every failing path starts at the engine's
-  `log2_np` input, which the 900 ps input budget treats as late although
-  in `lip_phgen_cs` it comes straight from a register, and runs through the
-  centroid and bin arithmetic of `lip_phgen_geo` into its multiplier operand
-  register. Registering `log2_np` inside the engine, or an exception with
-  its reason, is still to be done, and `phgen_geo` will meet the same path
-  in its layout.
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage` only, because it takes the two twiddle tables of 256 x 32
   bits for memories.
