@@ -339,18 +339,17 @@ final add registers the product.
 
 Every geometry engine loads its bin number and the job's size and geometry
 words into registers of its own in the cycle after ``start``. That is the
-cycle in which ``lip_phgen_cs`` presents the bin, and the engine reads none
-of these ports again until the next ``start``. In the CS engine
-``lip_phgen_geo`` and ``lip_phgen_cs_seed`` each load the words they use.
-The centroid rounding, the bin arithmetic and the seed program therefore
-start from registers, and no path from a port of an engine or of one of its
-parts runs through them, so the parts meet the port budget of the layout
-constraints without a timing exception. The load costs one cycle, and an
-engine takes 214 cycles from ``start`` to ``done`` for every bin
-(``test-phgen`` prints the figure). A bin whose S saturates runs the
-division to its end as well, because ``lip_phgen`` takes the results of the
-four engines of a group in the one cycle in which all of them assert
-``done``.
+cycle in which ``lip_phgen_cs`` presents the bin, and the engine reads none of
+these ports again until the next ``start``. In the CS engine ``lip_phgen_geo``
+and ``lip_phgen_cs_seed`` each load the words they use. The centroid rounding,
+the bin arithmetic and the job operands of the seed program therefore start
+from registers, and no path from a port of the engine or of one of its parts
+needs a timing exception. The one port of a part that still feeds arithmetic is the product input of ``lip_phgen_cs_seed``, which
+passes only the product shift on its way to a register. The load costs one
+cycle, and an engine takes 214 cycles from ``start`` to ``done`` for every bin
+(``test-phgen`` prints the figure). A bin whose S saturates runs the division
+to its end as well, because ``lip_phgen`` takes the results of the four
+engines of a group in the one cycle in which all of them assert ``done``.
 
 .. list-table:: Pass S2 phasor streams
    :header-rows: 1
