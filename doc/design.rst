@@ -350,6 +350,8 @@ cycle, and an engine takes 214 cycles from ``start`` to ``done`` for every bin
 (``test-phgen`` prints the figure). A bin whose S saturates runs the division
 to its end as well, because ``lip_phgen`` takes the results of the four
 engines of a group in the one cycle in which all of them assert ``done``.
+``lip_phgen_geo_chk`` asserts that every engine raises ``done`` exactly 214
+cycles after ``start``.
 
 .. list-table:: Pass S2 phasor streams
    :header-rows: 1

@@ -17,3 +17,4 @@ rtl/phgen/lip_phgen_chk.sv
 rtl/phgen/lip_phgen_shift_chk.sv
 rtl/phgen/lip_phgen_cs_lane_chk.sv
 rtl/phgen/lip_phgen_cs_chk.sv
+rtl/phgen/lip_phgen_geo_chk.sv
