@@ -334,6 +334,22 @@ products (``lip_phgen_cs_tiles``) and its carry-save tree and final add
 registers the multiplier operands, the tiles register their rows and the
 final add registers the product.
 
+Every geometry engine loads its bin number and the job's size and geometry
+words into registers of its own in the cycle after ``start``. That is the
+cycle in which ``lip_phgen_cs`` presents the bin, and the engine reads none of
+these ports again until the next ``start``. In the CS engine ``lip_phgen_geo``
+and ``lip_phgen_cs_seed`` each load the words they use. The centroid rounding,
+the bin arithmetic and the job operands of the seed program therefore start
+from registers, and no path from a port of the engine or of one of its parts
+needs a timing exception. The one port of a part that still feeds arithmetic is the product input of ``lip_phgen_cs_seed``, which
+passes only the product shift on its way to a register. The load costs one
+cycle, and an engine takes 214 cycles from ``start`` to ``done`` for every bin
+(``test-phgen`` prints the figure). A bin whose S saturates runs the division
+to its end as well, so every bin costs the same and the rate bounds below
+hold for any scene.
+``lip_phgen_geo_chk`` asserts that every engine raises ``done`` exactly 214
+cycles after ``start``.
+
 .. list-table:: Pass S2 phasor streams
    :header-rows: 1
 
@@ -363,31 +379,31 @@ line the interface accepts at that size:
   so it lasts 2 N_v cycles, where N_v = N_r - N_c is the number of valid
   cells. SUBMIT accepts N_c up to N_r/2, so at N_r = 1,024 a group lasts at
   least 1,024 cycles and the engine must deliver a bin every 256 cycles.
-  ``lip_phgen_geo`` takes 213 cycles from start to done. The running flag
+  ``lip_phgen_geo`` takes 214 cycles from start to done. The running flag
   clears with done and the next bin starts a cycle later, so a group of
-  geometry takes 856 cycles.
+  geometry takes 860 cycles.
 * In pass S2 each phase stream takes N_r phasors per bin, so at N_r = 1,024
-  the engine has 1,024 cycles per bin. ``lip_phgen_cs_geo`` takes 503.
+  the engine has 1,024 cycles per bin. ``lip_phgen_cs_geo`` takes 504.
 
-The 213, 856 and 503 cycles are the worst cases that ``test-phgen`` prints.
+The 214, 860 and 504 cycles are the worst cases that ``test-phgen`` prints.
 
 The engine writes each bin into the bank of its group as it finishes, and the
 bank counts as full with the fourth bin, for the phasor side and for
 ``lip_phgen_shift`` alike. With two banks the engine works on group g + 1
-while group g streams, and at the bound it gains 168 cycles a group until it
+while group g streams, and at the bound it gains 164 cycles a group until it
 is two groups ahead. In S2 the seeds wait in a one-bin slot until all three
 seed queues have room. The Φ3 stream runs about two ``lip_fft`` latencies
 behind Φ1 (about 4,300 cycles at N_r = 1,024), and the six-bin queues cover
 that. The unit never counts engine cycles. It takes the latency from the
 start and done handshake, and the bin number it drives moves only on done.
-The margin at the bound is 42 cycles a bin in pass C and about 520 in S2, so
+The margin at the bound is 41 cycles a bin in pass C and about 520 in S2, so
 a register stage or two added to the engines does not cost rate.
 
 Jobs below 1,024 range samples are legal and bit-exact, but pass C and S2 may
 wait on geometry there. At N_r = 256 with N_c = 128 a pass-C group lasts 256
-cycles against 856 of geometry, and an S2 line lasts 256 cycles against about
+cycles against 860 of geometry, and an S2 line lasts 256 cycles against about
 500, so those passes run at roughly a third and a half of full rate. Such sizes
-serve short tests, and each extra CS engine would cost about 119,000 cells.
+serve short tests, and each extra CS engine would cost about 120,000 cells.
 
 ``test-phgen`` measures the waits. From the first phasor of a pass to its
 last, it counts the cycles in which the sink would take a phasor and none is

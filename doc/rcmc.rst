@@ -26,7 +26,7 @@ while group g streams. Each bank holds, per bin, the phase start and slope
 for the phasor stream and the shift start H0 (Q32.64, 96 bits) and slope H1
 (Q0.64) for ``lip_rcmc``. H0 is the product of CELL0 and S, formed on the
 engine's shared three-stage multiplier like the two phase terms, so the
-engine takes 213 cycles per bin and 856 per group.
+engine takes 214 cycles per bin and 860 per group.
 
 ``lip_phgen_shift`` sends the shift words of a bank one per line, in bin
 order, through an output register. A bank is free for the engines again only
@@ -54,7 +54,7 @@ when the phasor side has loaded it and its fourth shift word has been taken.
 ``lip_rcmc`` keeps one waiting word per bin and takes the word of a bin's
 next line as soon as the first beat of its current line has been issued. The
 word for group g + 1 is therefore in place about one group before it is
-needed. At N_r = 1,024 with N_c = 512 a group is 1,024 beats against 856
+needed. At N_r = 1,024 with N_c = 512 a group is 1,024 beats against 860
 cycles of geometry, so from that size up pass C never waits for a shift word
 after the first group. Smaller groups may wait, as the design notes on the
 geometry engines explain.

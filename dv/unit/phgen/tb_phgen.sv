@@ -592,6 +592,12 @@ module tb_phgen #(
              pass_beats, phasor_span, geometry_waits);
     check(shift_waits == 0, $sformatf("pass C waited %0d cycles for shift words", shift_waits));
 
+    // S saturated on the top fifth of the band, so saturated and normal bins
+    // share groups
+    cfg = make_geometry(8, 0.32, 0.4, 2, 1.2e8, 1500.0, 300.0);
+    test_pass_c(8, 128, cfg, 0, cycles);
+    $display("pass C with S saturated: %0d beats in %0d cycles", pass_beats, phasor_span);
+
     // Smallest full-rate size, N_r = 1,024 with the longest chirp and the
     // fewest pulses, 256 beats a line, shifts on both sides of the 64-cell limit
     cfg = make_geometry(8, 0.25, 0.5 - 1.0 / 1048576.0, 2, 1.2e8, 1500.0, 300.0);
