@@ -610,15 +610,21 @@ Gate-level results
 
 These runs were made on the RTL of ``9ea4ea4``, before the job descriptor
 store and completion record changes to ``lip_seq`` and ``lip_csr``, except
-the rows marked final RTL, which ran on the RTL of that change. Times are wall times on a
-machine shared with layout runs and other builds, with our own work held to
-three cores.
+the rows marked final RTL, which ran on the RTL of that change, and the rows
+marked ``1c134d0``, which ran on the tree of that commit. That tree has the
+single multiply lane module of ``lip_spmul`` and the split ``lip_rcmc``.
+Times are wall times on a machine shared with layout runs and other builds,
+with our own work held to three cores, or to two for the ``1c134d0`` rows.
 
 The ``preload`` test at 512 by 512 passes on RTL first
 (``make test-top-preload``, which runs it at that size): 22 checks passed and
 none failed in 581,015 cycles (53 s), with an SQNR of 131.71 dB against the
-float64 model. At 256 by 256 (``+size=8``) the SUBMIT is refused with BAD_CHIRP and
-the test fails, which is why the gate-level runs use ``LOG2_N = 9``.
+float64 model. On the RTL of ``1c134d0`` the testbench of
+``make test-top-preload``, run with the plusargs of ``make gls-top-chain``
+(seed 14, ``+size=9``), passes 22 checks with none failed in 581,301 cycles
+(31.5 s) at the same SQNR. At 256 by 256 (``+size=8``) the SUBMIT is refused
+with BAD_CHIRP and the test fails, which is why the gate-level runs use
+``LOG2_N = 9``.
 
 .. list-table::
    :header-rows: 1
@@ -680,6 +686,28 @@ the test fails, which is why the gate-level runs use ``LOG2_N = 9``.
      - flattening 117 s and 3.04 GB, Verilator and C++ in one step 464 s
        and 3.31 GB
      - 190,882 cycles in 573 s
+   * - ``make gls-top-reset``, ``1c134d0``
+     - 239,964 gate cells (``lip_spmul`` now 59,941), 543,695 flattened
+     - ``lip_top gls: 294 passed, 0 failed``
+     - synthesis of the eight gate units 152 s with two jobs, split 133 s
+       and 4.39 GB, Icarus 222 s and 3.06 GB, the whole target 535 s
+     - 26 s, 1.04 GB
+   * - ``make gls-top-chain``, ``1c134d0``
+     - the same 239,964 gate cells as the ``1c134d0`` row of
+       ``make gls-top-reset``, 543,695 flattened
+     - ``preload: 22 passed, 0 failed``, SQNR 131.71 dB, 581,301 cycles,
+       and every line of the log but the speed equal to the RTL run
+     - Verilator 312 s and 3.56 GB, then the C++ 218 s with two jobs of at
+       most 3.04 GB each, the whole target 3,007 s
+     - 581,301 cycles in 2,476 s (235 cycles per second), 44 MB
+   * - ``make gls-unit-rcmc``, ``1c134d0``
+     - ``lip_rcmc`` at ``LOG2_N = 14``, 371,328 cells (839,761 flattened)
+     - ``rcmc: 278036 passed, 0 failed``, every pass of the unit test
+       including the rate pass at 2.0 samples per cycle each way
+     - synthesis 428 s with one job, flattening 151 s and 4.20 GB,
+       Verilator 441 s and 4.46 GB, then the C++ 460 s with one job and
+       3.15 GB
+     - 666,442 cycles in 782 s, 33 MB
 
 Two copies of the ``lip_csr`` testbench, each with one expectation broken,
 were run through the same recipe to confirm that the checks can fail. One
@@ -693,17 +721,18 @@ units at ``LOG2_N = 9`` took 478 s with one job, ``lip_fft`` at
 ``LOG2_N = 12`` 345 s and ``lip_out`` 330 s. ``split.tcl`` peaked at about
 4.9 GB, most of it in flattening the gate units.
 
-From these builds Verilator needs about 12 to 14 kB per gate cell, Yosys
-about 12 kB per cell to flatten a unit, and each C++ compile job up to
-1.6 GB at ``-O0``.
+From these builds Verilator needs about 12 to 14 kB per gate cell and Yosys
+about 11 to 12 kB per cell to flatten a unit. A C++ compile job at ``-O0``
+took up to 1.6 GB in the earlier builds and up to 3.15 GB in the
+``1c134d0`` builds, so two compile jobs can need more than 6 GB together.
 
-``make gls-unit-rcmc`` and ``make gls-unit-phgen`` have not been run.
-``lip_rcmc`` has 371,317 cells and ``lip_phgen`` 315,731 at ``LOG2_N = 14``
-(``make synth-rd``). By the figures above, flattening would take about
-4.4 GB and 3.7 GB and Verilator about 5.1 GB and 4.4 GB, so each fits in the
-7 GB that we allow ourselves for one build only with nothing else of ours
-running. The timing runs of the final RTL need 5.7 GB each for the linked
-block (see the synthesis results), and no such window was left.
+``make gls-unit-phgen`` has not been run. ``lip_phgen`` (315,731 cells at
+``LOG2_N = 14`` in ``make synth-rd``) is being changed after ``1c134d0``,
+so a netlist of that commit would not stand. By the ``lip_rcmc`` figures
+it needs about 3.6 GB to flatten and 3.8 GB in Verilator.
+``make gls-unit-fft`` and ``make gls-unit-out`` have not been run again on
+``1c134d0``. Their rows are from the earlier RTL, and ``lip_out`` has changed since (the power path in
+lane and range modules, and the shared delay-line module).
 
 The first ``lip_out`` and ``lip_fft`` builds held Verilator's memory during
 the compile. The unit targets now build in two steps, as for the whole block,
@@ -712,10 +741,11 @@ which the second ``lip_out`` run used.
 The final-RTL ``make gls-top-chain`` ran on the tree of commit ``6df6fad``
 with the probe stand-ins of ``syn/pnr/gls/lip_top_gls_probes.sv`` for the
 ``lip_seq`` strobes that the job-queue tests watch (without them the
-testbench does not elaborate against the netlist). Later commits change no
-gate unit. They move the RCMC adder tree and tap multipliers into modules of
-their own and merge two identical delay lines, in units that this run keeps
-at RTL.
+testbench does not elaborate against the netlist). The later commits move
+the RCMC adder tree and tap multipliers into modules of their own and merge
+two identical delay lines, in units that this run keeps at RTL, but they also
+give ``lip_spmul``, a gate unit, its single multiply lane module. The
+``1c134d0`` row is therefore the run that stands for the current gate units.
 
 Results
 -------
