@@ -138,7 +138,7 @@ gls-top-reset: $(GLS_TOP_DIR)/gates_flat.v
 		|| { cat $(GLS_TOP_DIR)/iverilog.log; exit 1; }
 	/usr/bin/time -f "gls-top-reset: simulation took %e s, %M kB" vvp -n $(GLS_TOP_DIR)/reset.vvp 2>&1 \
 		| tee $(GLS_TOP_DIR)/reset.log
-	@grep -q "lip_top gls: [1-9][0-9]* passed, 0 failed" $(GLS_TOP_DIR)/reset.log
+	@grep -q "^lip_top gls: [1-9][0-9]* passed, 0 failed" $(GLS_TOP_DIR)/reset.log
 
 # The top-level testbench on the netlist. The netlist's lip_top has no
 # parameters left, so the testbench's BUILD override is let through. The
