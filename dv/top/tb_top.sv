@@ -292,6 +292,7 @@ module tb_top #(
     `include "test_meet.svh"
     `include "test_jobq.svh"
     `include "test_soak.svh"
+    `include "test_abort_queue.svh"
   endclass
 
   tb_bench bench;
@@ -406,6 +407,7 @@ module tb_top #(
       "copy_wait", "cs_copy_wait": bench.test_copy_wait();
       "reset_copy", "cs_reset_copy": bench.test_reset_copy();
       "soak", "cs_soak": bench.test_soak();
+      "abort_queue", "cs_abort_queue": bench.test_abort_queue();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -185,6 +185,10 @@ $(eval $(call TB_CS_TEST,cs_abort_load,77))
 $(eval $(call TB_CS_TEST,cs_copy_wait,78))
 $(eval $(call TB_CS_TEST,cs_reset_copy,79))
 
+# ABORT of a first load with two jobs of its channel queued behind it
+$(eval $(call TB_TEST,abort_queue,61))
+$(eval $(call TB_CS_TEST,cs_abort_queue,81))
+
 # Random soak of the job queue on both channels
 $(eval $(call TB_TEST,soak,60,+soak_cycles=2000000))
 $(eval $(call TB_CS_TEST,cs_soak,80,+soak_cycles=2000000))
