@@ -243,6 +243,9 @@ proof named below runs in ``make ci``.
        record.
      - ``test-top-abort_load`` and ``test-top-cs_abort_load`` (ABORT0 in
        every cycle from one before a first-load grant to G + 28),
+       ``test-top-abort_queue`` and ``test-top-cs_abort_queue`` (ABORT0 at
+       G - 1, G and five cycles of a first load granted as a job of the
+       other channel ends, with two jobs of the channel queued behind it),
        ``test-seq``, and the ``seq_queue`` proof of ``make formal``
        (bounded, depth 16)
    * - DR18

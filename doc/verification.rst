@@ -114,8 +114,8 @@ make target and top-level tests by ``test-top-<name>``.
    * - Queue slots in RAM, completion records of one cycle, RECORD_FULL,
        held APB accesses, UPDATE cut-off, ABORT during a load
      - ``nine_records``, ``record_full``, ``submit_empty``,
-       ``update_grant``, ``abort_load``, ``copy_wait``, ``reset_copy`` and
-       their ``cs_`` versions
+       ``update_grant``, ``abort_load``, ``abort_queue``, ``copy_wait``,
+       ``reset_copy`` and their ``cs_`` versions
    * - ABORT and error containment
      - ``test-seq``, ``abort_reads``, ``read_error``, ``cs_abort``,
        ``test-axi``, ``test-out``
@@ -433,6 +433,20 @@ boundary under STEP, and after the job for a pass that runs without a hold.
        0 after each try, then a normal job that ends without error
      - ``seq_abort_first_load_request``, ``seq_abort_first_load_01`` to
        ``seq_abort_first_load_28``
+   * - ``abort_queue``
+     - ABORT0 whose request cycle is G - 1, G, G + 1, G + 2, G + 13, G + 27
+       and G + 28 for the first load of a channel 0 job J0, granted in G
+       when the channel 1 job A ahead of it ends, with channel 0 jobs J1
+       and J2 and channel 1 job B queued behind it. B is the next try's A,
+       and the output pass of A runs on memory timing restarted from one
+       seed
+     - records with tag, slot, channel and status in the order A, J0, J1,
+       J2 at G - 1 and G, and A, J1, J2, J0 from G + 1, all but A's with
+       ABORTED; the removed jobs' records already waiting at the first
+       STATUS read after ABORT0; no processing AR or AW from the last
+       response of A until the first pass of B starts; A and B equal to the
+       model at every pass
+     -
    * - ``copy_wait``
      - APB reads and writes right after SUBMIT, after SUBMIT and UPDATE in
        one write, after UPDATE, after rejected requests, and after an UPDATE
@@ -523,6 +537,18 @@ load's own cycle on the second (113 checks). ``nine_records`` and
 the load's own cycle on the fourth (the second aimed at it, after 2 cycles
 early; 125 checks), and ``abort_load`` and ``cs_abort_load`` every offset
 from -1 to 28 on the first try after one calibration try.
+
+``abort_queue`` and ``cs_abort_queue`` were added after that CI run and
+were run alone with the seeds of ``dv/top/top.mk``. In ``abort_queue``
+the load of J0 is granted 23 cycles after the last memory response of A,
+and in ``cs_abort_queue`` 4 cycles after it. The first try of each lands
+inside the load (8 and 27 cycles after G), and every later try hits the
+cycle it aims at, so the RD test takes 8 tries and 310 checks in 1,461,485
+cycles and 62.0 s of CPU time, and the CS test 7 tries and 242 checks in
+1,095,738 cycles and 45.5 s. When the aim was taken from the last write
+response of A's output pass on free-running memory timing, the end of A
+moved by at least 13 cycles between tries, and a first version of the test
+missed G + 27 and G + 28 three times each.
 
 No top-level test hits ``seq_submit_after_reset``, an accepted SUBMIT whose
 access phase is the first cycle after reset. Reset clears the staging bank

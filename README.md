@@ -261,6 +261,7 @@ RD build, top level:
 | `test-top-submit_empty` | SUBMIT into an empty queue, and the first SUBMIT after a block reset with stale rows in the slot RAM; SUBMIT in the first cycle after reset | the first pass runs on the new set, every pass of the 256 x 256 job bit-exact; the first-cycle SUBMIT is rejected because reset clears the staging bank (115 checks) | |
 | `test-top-update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after a pass-start load grant, each followed at once by staging writes for another job; the tries aimed at the grant cycle run the pass before it on memory timing restarted from one seed | each pass on the set the cut-off rule gives, output pass equal to the model; the grant cycle hit on the second try aimed at it (125 checks) | |
 | `test-top-abort_load` | ABORT0 in every cycle from one before a first-load grant to G + 28 | one ABORTED record and no AR or AW each time; the queue usable after (472 checks) | |
+| `test-top-abort_queue` | ABORT0 at G - 1, G, G + 1, G + 2, G + 13, G + 27 and G + 28 of a channel 0 job's first load, granted as the channel 1 job ahead of it ends, with two more channel 0 jobs and a second channel 1 job queued behind it | records in the specified order (the ended channel 1 job, then J0, J1, J2 while J0 is still queued, or J1, J2, J0 once its load is cancelled), no AR or AW for the channel 0 jobs, both channel 1 jobs bit-exact at every pass; every aimed cycle hit in 8 tries (310 checks) | |
 | `test-top-copy_wait` | APB reads and writes issued during SUBMIT and UPDATE copies, alone, together and behind a load | PREADY low for exactly the specified cycles (28 after SUBMIT, 19 after UPDATE, 47 after both, 44 behind a load, 0 where no copy runs), never over 73, right data after (49 checks) | at most 73 cycles |
 | `test-top-reset_copy` | QUIESCE and a block reset during a SUBMIT copy, then a normal job | queue and records empty after the reset; the next job bit-exact at every pass (44 checks) | |
 | `test-top-release_raw_end` | `CH0_RELEASE` write in the cycle the raw pass of a held job completes, once behind and once beyond the floor | `CH0_RELEASE` reads the further of the two values | |
@@ -299,7 +300,7 @@ CS build, top level:
 | `test-top-cs_soak` | the random job-queue run of `test-top-soak` on the CS build | 111 SUBMITs, 57 accepted (21 QUEUE_FULL, 33 RECORD_FULL), 57 records with none lost or repeated (8 clean and bit-exact, 38 removed, 11 stopped), 6,601 checks | |
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 129 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
 | `test-top-cs_update_start`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap`, `test-top-cs_job_end` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build, `test-top-cs_job_end` included | |
-| `test-top-cs_nine_records`, `test-top-cs_record_full`, `test-top-cs_submit_empty`, `test-top-cs_abort_load`, `test-top-cs_copy_wait`, `test-top-cs_reset_copy` | the job-queue tests above in the CS build | as in the RD build (154, 94, 108, 472, 46 and 40 checks) | |
+| `test-top-cs_nine_records`, `test-top-cs_record_full`, `test-top-cs_submit_empty`, `test-top-cs_abort_load`, `test-top-cs_abort_queue`, `test-top-cs_copy_wait`, `test-top-cs_reset_copy` | the job-queue tests above in the CS build | as in the RD build (154, 94, 108, 472, 242, 46 and 40 checks; `test-top-cs_abort_queue` hit every aimed cycle in 7 tries) | |
 | `test-top-cs_update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after the load grant of S3, each followed at once by staging writes for another job; the tries aimed at the grant cycle run S2 on memory timing restarted from one seed | each pass on the set the cut-off rule gives, output pass equal to the model; the grant cycle hit on the second try aimed at it, after one 13 cycles early (113 checks) | |
 | `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 
