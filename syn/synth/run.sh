@@ -63,6 +63,20 @@ xargs -a "$dir/order.txt" -P "$SYNTH_JOBS" -I{} env SYNTH_UNIT={} bash -c \
 echo "synth $SYNTH_BUILD: yosys took $(( $(date +%s) - start )) s"
 [ $failed -eq 0 ] || { echo "synth $SYNTH_BUILD: a unit failed or timed out, see $dir/unit_*.log"; exit 1; }
 
+# SYNTH_TIMING=units times the named units alone, without linking the block
+if [ "${SYNTH_TIMING:-1}" = units ]; then
+  [ -n "${SYNTH_UNITS:-}" ] || { echo "synth $SYNTH_BUILD: SYNTH_TIMING=units needs SYNTH_UNITS"; exit 1; }
+  for unit in $SYNTH_UNITS; do
+    cmp -s "$dir/unit_$unit.key" "$dir/unit_$unit.v.key" && [ -f "$dir/unit_$unit.v" ] \
+      || { echo "synth $SYNTH_BUILD: unit $unit has no netlist from this elaboration"; exit 1; }
+    SYNTH_UNIT=$unit measure sta_$unit timeout 1h sta -no_init -exit syn/synth/sta_unit.tcl > "$dir/sta_$unit.log" 2>&1
+    grep "^synth" "$dir/sta_$unit.log"
+    grep -q "^synth unit_$unit: worst setup slack" "$dir/sta_$unit.log" \
+      || { echo "synth $SYNTH_BUILD: no timing for unit $unit, see $dir/sta_$unit.log"; exit 1; }
+  done
+  exit 0
+fi
+
 # Every netlist must come from this elaboration before anything is linked
 [ "${SYNTH_TIMING:-1}" = 1 ] || exit 0
 stale=0

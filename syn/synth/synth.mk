@@ -7,7 +7,8 @@ SYNTH_JOBS ?= 4
 # SYNTH_UNITS names the units to synthesize again, all if empty. Every other
 # unit keeps its netlist only if its elaboration has not changed. With
 # SYNTH_REUSE=1 a named unit whose netlist is current is skipped, and
-# SYNTH_TIMING=0 stops after synthesis.
+# SYNTH_TIMING=0 stops after synthesis, and SYNTH_TIMING=units times the
+# named units alone without linking the block.
 SYNTH_UNITS ?=
 SYNTH_TIMING ?= 1
 SYNTH_REUSE ?= 0
