@@ -47,6 +47,11 @@ int tb_cs_ingest_init(int channel_no, int log2_nr, int log2_slots,
     return 0;
 }
 
+const struct lip_memory *tb_cs_ingest_memory(void)
+{
+    return ingest_sparse ? &ingest_memory : NULL;
+}
+
 void tb_cs_ingest_sample(int channel_no, int index, int value)
 {
     if (channel_no >= 0 && channel_no <= 1 && index >= 0 &&

@@ -44,6 +44,12 @@ void tb_ingest_init(int channel, int log2_nr, int log2_slots,
     ingest[channel & 1].dup_window = (uint32_t)dup_window;
 }
 
+/* Memory of the model rings, for a segment preloaded into both */
+const struct lip_memory *tb_ingest_memory(void)
+{
+    return sparse ? &memory : NULL;
+}
+
 void tb_ingest_release(int channel, int point)
 {
     ingest[channel & 1].release_point = (uint32_t)point;

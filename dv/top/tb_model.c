@@ -358,6 +358,20 @@ void tb_chain_preload(void)
 }
 
 /*
+ * The same segment into the ring of the ingest model, which must have been
+ * set up for the channel, so that its whole ring compares with memory
+ */
+void tb_chain_preload_ingest(void)
+{
+    const struct lip_memory *ingest = job.mode == LIP_MODE_CS
+                                          ? tb_cs_ingest_memory()
+                                          : tb_ingest_memory();
+
+    if (scene[job.channel] && ingest)
+        write_ring(scene[job.channel], ingest);
+}
+
+/*
  * Runs one pass of the model and, with compare set, compares every region it
  * wrote with the testbench memory. Returns the mismatching word count, or -1
  * when the model cannot run the pass.

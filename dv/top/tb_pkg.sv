@@ -69,6 +69,7 @@ package tb_pkg;
     input int seed
   );
   import "DPI-C" function void tb_chain_preload();
+  import "DPI-C" function void tb_chain_preload_ingest();
   import "DPI-C" function longint tb_chain_get(input string name);
   import "DPI-C" function longint tb_chain_pass(
     input int pass,

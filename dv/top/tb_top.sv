@@ -292,6 +292,7 @@ module tb_top #(
     `include "test_meet.svh"
     `include "test_jobq.svh"
     `include "test_soak.svh"
+    `include "test_collect.svh"
   endclass
 
   tb_bench bench;
@@ -353,7 +354,8 @@ module tb_top #(
       "ingest": bench.test_ingest();
       "chain": bench.test_chain(0, 10, 0);
       "preload": bench.test_chain(1, 9, 1);
-      "point2k": bench.test_point_rate();
+      "point2k": bench.test_point_rate(11, tb_bench::CollectPaced);
+      "collect": bench.test_point_rate(10, tb_bench::CollectFull);
       "random2k": bench.test_chain(1, 11, 1);
       "edge": bench.test_rcmc_edge();
       "centroid-high": bench.test_centroid(2);
@@ -375,8 +377,9 @@ module tb_top #(
       "cs_ingest": bench.test_cs_ingest();
       "cs_chain": bench.test_cs_chain(0, 10, 0);
       "cs_preload": bench.test_cs_chain(1, 9, 1, 1);
-      "cs_point2k": bench.test_cs_acceptance(0);
-      "cs_random2k": bench.test_cs_acceptance(1);
+      "cs_point2k": bench.test_cs_acceptance(0, 11, tb_bench::CollectPaced);
+      "cs_random2k": bench.test_cs_acceptance(1, 11, tb_bench::CollectOff);
+      "cs_collect": bench.test_cs_acceptance(0, 10, tb_bench::CollectFull);
       "cs_abort": bench.test_cs_abort();
       "cs_mode": bench.test_cs_mode();
       "cs_update": bench.test_cs_update();

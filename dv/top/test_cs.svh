@@ -14,10 +14,11 @@ function tb_job cs_chain_job(int channel, int log2_size, logic [31:0] p0);
 endfunction
 
 function int cs_setup(int kind, bit preload, int log2_size, logic [31:0] p0, int variant = 0,
-                      int channel = 0);
+                      int channel = 0, int log2_slots = 0);
   tb_chain_mode(1);
   tb_cs_variant(variant);
-  return tb_chain_setup(kind, int'(preload), channel, log2_size, log2_size, log2_size + 1, p0,
+  if (log2_slots == 0) log2_slots = log2_size + 1;
+  return tb_chain_setup(kind, int'(preload), channel, log2_size, log2_size, log2_slots, p0,
                         channel == 0 ? RING0 : RING1, channel == 0 ? STATUS0 : STATUS1, WORK,
                         OUTPUT, TABLES, seed);
 endfunction
@@ -279,60 +280,53 @@ task test_cs_chain(int kind, int log2_size, bit preload, int variant = 0);
   check_figures(kind == 0);
 endtask
 
-// Preloaded acceptance run: rate of the whole job, then the image exactly
-// and its figures against the float64 model
-task test_cs_acceptance(int kind);
+// Preloaded acceptance run: rate of the whole job beside the digitizers,
+// then the image exactly and its figures against the float64 model. Without
+// pause on both channels the run has no rate limit.
+task test_cs_acceptance(int kind, int log2_default, int mode);
   tb_job job;
   tb_record_t record;
-  logic [31:0] status;
   logic [31:0] p0;
   int slot;
-  int pass;
-  longint pass_start;
   int log2_size;
-  longint start;
+  int log2_slots;
   longint cycles;
   longint result;
   real cycles_per_pixel;
 
-  log2_size = 11;
+  log2_size = log2_default;
   void'($value$plusargs("size=%d", log2_size));
+  collect_select(mode);
+  log2_slots = collect_mode == CollectFull ? log2_size + 3 : log2_size + 1;
   set_watchdog(16 * (longint'(1) << (2 * log2_size)) + 4_000_000);
   p0 = 32'd5942;
   memory_timing_default();
   reset_all(8);
-  if (cs_setup(kind, 1, log2_size, p0) != 0) check(0, "model setup failed");
+  if (cs_setup(kind, 1, log2_size, p0, 0, 0, log2_slots) != 0) check(0, "model setup failed");
   job = cs_chain_job(0, log2_size, p0);
-  cs_ingest_segment(log2_size, p0, 1);
+  collect_segment(log2_size, log2_slots, p0);
   reg_write("IRQ_ENABLE", put("IRQ_STATUS.JOB_DONE", 1) | put("IRQ_STATUS.JOB_ERROR", 1));
-  submit_expect(job, 0, slot);
+  collect_prepare(log2_size, log2_slots, p0);
 
-  do begin
-    reg_read("STATUS", status);
-  end while (get("STATUS.PASS", status) == 0 && get("STATUS.DONE_COUNT", status) == 0 &&
-             cycle < watchdog_limit);
-  start = cycle - 2;
-  pass = get("STATUS.PASS", status);
-  pass_start = start;
-  while (!irq && cycle < watchdog_limit) begin
-    wait_cycles(256);
-    reg_read("STATUS", status);
-    if (get("STATUS.PASS", status) != pass || irq) begin
-      $display("%s: pass %s in about %0d cycles, %.3f cycles per pixel", test_name,
-               pass_names[pass%11], cycle - pass_start,
-               real'(cycle - pass_start) / real'(longint'(1) << (2 * log2_size)));
-      pass = get("STATUS.PASS", status);
-      pass_start = cycle;
+  fork
+    collect_channel(0);
+    collect_channel(1);
+    begin
+      submit_expect(job, 0, slot);
+      collect_time_job(log2_size, cycles);
+      collect_stop = 1;
     end
-  end
-  cycles = cycle - start;
+  join
   cycles_per_pixel = real'(cycles) / real'(longint'(1) << (2 * log2_size));
   $display("%s: %0d x %0d CS job in %0d cycles, %.3f cycles per pixel", test_name, 1 << log2_size,
            1 << log2_size, cycles, cycles_per_pixel);
-  check(irq && cycles_per_pixel <= CyclesPerPixelMax, $sformatf(
-        "%.3f cycles per pixel, limit %.1f", cycles_per_pixel, CyclesPerPixelMax));
+  if (collect_mode == CollectFull) check(irq, "job ended");
+  else
+    check(irq && cycles_per_pixel <= CyclesPerPixelMax, $sformatf(
+          "%.3f cycles per pixel, limit %.1f", cycles_per_pixel, CyclesPerPixelMax));
   pop_record(record);
   check_equal(record.status, 0, "record status");
+  collect_finish();
 
   for (int i = 0; i < 4; i++) begin
     result = tb_chain_pass(cs_program[i], i == 3);

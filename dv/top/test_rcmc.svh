@@ -11,27 +11,31 @@ localparam int SceneShortPulse = 5;
 // Shift the acceptance scene must reach at the edges of its Doppler band
 localparam real AcceptanceShiftMinCells = 10.0;
 
-// Point scene on 2,048 x 2,048, timed from the first pass start to the
-// completion interrupt and then measured. The rate checks are counted apart,
-// so that test-top-rate reads its own result from the same run.
-task test_point_rate();
+// Point scene, timed from the first pass start to the completion interrupt
+// while the digitizers collect, and then measured. The rate checks are
+// counted apart, so that test-top-rate reads its own result from the same
+// run. With both channels streaming without pause the run has no rate limit,
+// and channel 0 gets a longer ring for the pulses it takes during pass A.
+task test_point_rate(int log2_default, int mode);
   tb_job job;
   tb_record_t record;
   logic [31:0] status;
   logic [31:0] p0;
   int slot;
   int log2_size;
+  int log2_slots;
   int passed_before;
   int failed_before;
   int rate_passed;
   int rate_failed;
-  longint start;
   longint cycles;
   longint mismatches;
   real cycles_per_pixel;
 
-  log2_size = 11;
+  log2_size = log2_default;
   void'($value$plusargs("size=%d", log2_size));
+  collect_select(mode);
+  log2_slots = collect_mode == CollectFull ? log2_size + 3 : log2_size + 1;
   set_watchdog(16 * (longint'(1) << (2 * log2_size)) + 2_000_000);
   p0 = 32'hFFFF_FF00;
   memory_timing_default();
@@ -43,7 +47,7 @@ task test_point_rate();
           0,
           log2_size,
           log2_size,
-          log2_size + 1,
+          log2_slots,
           p0,
           RING0,
           STATUS0,
@@ -65,44 +69,51 @@ task test_point_rate();
           ));
   check(tb_chain_shifts("start") > 0 && tb_chain_shifts("end") > 0,
         "taps run off both ends of some line");
-  chain_ingest(log2_size, p0, 1);
+  collect_segment(log2_size, log2_slots, p0);
 
   // Passes B and C overwrite the work buffer in place, so the memory model
   // keeps a copy of it at the first read of each
   mem.snapshot_area(WORK, longint'(job.valid_cells()) * job.pulses() * 8, 2);
   reg_write("IRQ_ENABLE", put("IRQ_STATUS.JOB_DONE", 1) | put("IRQ_STATUS.JOB_ERROR", 1));
-  submit_expect(job, 0, slot);
+  collect_prepare(log2_size, log2_slots, p0);
 
   // Rate
-  do begin
-    reg_read("STATUS", status);
-  end while (get(
-      "STATUS.PASS", status
-  ) == 0 && get(
-      "STATUS.DONE_COUNT", status
-  ) == 0 && cycle < watchdog_limit);
-  start = cycle - 2;
-  while (!irq && cycle < watchdog_limit) @(posedge clk);
-  cycles = cycle - start;
+  fork
+    collect_channel(0);
+    collect_channel(1);
+    begin
+      submit_expect(job, 0, slot);
+      collect_time_job(log2_size, cycles);
+      collect_stop = 1;
+    end
+  join
   cycles_per_pixel = real'(cycles) / real'(longint'(1) << (2 * log2_size));
-  $display("rate: %0d x %0d RD job in %0d cycles, %.3f cycles per pixel", 1 << log2_size,
-           1 << log2_size, cycles, cycles_per_pixel);
-  passed_before = passed;
-  failed_before = failed;
-  check(irq && cycles_per_pixel <= CyclesPerPixelMax, $sformatf(
-        "%.3f cycles per pixel on %0d x %0d, limit %.1f",
-        cycles_per_pixel,
-        1 << log2_size,
-        1 << log2_size,
-        CyclesPerPixelMax
-        ));
-  reg_read("IRQ_STATUS", status);
-  check_equal(get("IRQ_STATUS.JOB_DONE", status), 1, "JOB_DONE raised");
-  rate_passed = passed - passed_before;
-  rate_failed = failed - failed_before;
-  passed = passed_before;
-  failed = failed_before;
-  $display("rate: %0d passed, %0d failed", rate_passed, rate_failed);
+  if (collect_mode == CollectFull) begin
+    $display("%s: %0d x %0d RD job in %0d cycles, %.3f cycles per pixel", test_name,
+             1 << log2_size, 1 << log2_size, cycles, cycles_per_pixel);
+    check(irq, "job ended");
+  end else begin
+    $display("rate: %0d x %0d RD job in %0d cycles, %.3f cycles per pixel, digitizers %s",
+             1 << log2_size, 1 << log2_size, cycles, cycles_per_pixel,
+             collect_mode == CollectOff ? "idle" : "collecting");
+    passed_before = passed;
+    failed_before = failed;
+    check(irq && cycles_per_pixel <= CyclesPerPixelMax, $sformatf(
+          "%.3f cycles per pixel on %0d x %0d, limit %.1f",
+          cycles_per_pixel,
+          1 << log2_size,
+          1 << log2_size,
+          CyclesPerPixelMax
+          ));
+    reg_read("IRQ_STATUS", status);
+    check_equal(get("IRQ_STATUS.JOB_DONE", status), 1, "JOB_DONE raised");
+    rate_passed = passed - passed_before;
+    rate_failed = failed - failed_before;
+    passed = passed_before;
+    failed = failed_before;
+    $display("rate: %0d passed, %0d failed", rate_passed, rate_failed);
+  end
+  collect_finish();
 
   // Passes A and B against the copies, C and D against memory
   check(mem.snapshots_taken == 2, $sformatf(

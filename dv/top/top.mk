@@ -138,6 +138,22 @@ test-top-large: $(TB_BIN)
 	@grep -q "^large: [1-9][0-9]* passed, 0 failed" $(TB_BUILD)/large.log \
 		|| { echo "test-top-large: no passing summary line"; exit 1; }
 
+# Both digitizers streaming without pause through a whole 1,024 x 1,024 job,
+# which prints the cycles of each pass and has no rate limit. It runs outside
+# make test to keep CI time down.
+.PHONY: test-top-collect test-top-cs_collect
+test-top-collect: $(TB_BIN)
+	cd $(TB_BUILD) && set -o pipefail && $(call tb_time,$@) \
+		$(TB_BIN) $(SIM_ARGS) +verilator+seed+90 +test=collect +seed=90 | tee collect.log
+	@grep -q "^collect: [1-9][0-9]* passed, 0 failed" $(TB_BUILD)/collect.log \
+		|| { echo "test-top-collect: no passing summary line"; exit 1; }
+
+test-top-cs_collect: $(TB_CS_BIN)
+	cd $(TB_CS_BUILD) && set -o pipefail && $(call tb_time,$@) \
+		$(TB_CS_BIN) $(SIM_ARGS) +verilator+seed+91 +test=cs_collect +seed=91 | tee cs_collect.log
+	@grep -q "^cs_collect: [1-9][0-9]* passed, 0 failed" $(TB_CS_BUILD)/cs_collect.log \
+		|| { echo "test-top-cs_collect: no passing summary line"; exit 1; }
+
 # name, seed, extra plusargs, on the CS build
 define TB_CS_TEST
 .PHONY: test-top-$(1)
