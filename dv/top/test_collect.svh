@@ -199,7 +199,8 @@ task collect_finish();
 endtask
 
 // Job cycles from the first pass start to the completion interrupt, and of
-// each pass from STATUS.PASS read back to back
+// each pass from STATUS.PASS. We read STATUS every 64 cycles only, since back
+// to back reads added about 15 % to the CPU time of a 2,048 x 2,048 run.
 task collect_time_job(int log2_size, output longint cycles);
   logic [31:0] status;
   longint start;
@@ -227,6 +228,7 @@ task collect_time_job(int log2_size, output longint cycles);
     end
     begin
       while (!irq && cycle < watchdog_limit) begin
+        wait_cycles(64);
         reg_read("STATUS", status);
         if (get("STATUS.PASS", status) != pass || irq) begin
           if (pass != 0)

@@ -31,6 +31,7 @@ task test_point_rate(int log2_default, int mode);
   longint cycles;
   longint mismatches;
   real cycles_per_pixel;
+  string traffic;
 
   log2_size = log2_default;
   void'($value$plusargs("size=%d", log2_size));
@@ -93,9 +94,10 @@ task test_point_rate(int log2_default, int mode);
              1 << log2_size, 1 << log2_size, cycles, cycles_per_pixel);
     check(irq, "job ended");
   end else begin
-    $display("rate: %0d x %0d RD job in %0d cycles, %.3f cycles per pixel, digitizers %s",
-             1 << log2_size, 1 << log2_size, cycles, cycles_per_pixel,
-             collect_mode == CollectOff ? "idle" : "collecting");
+    traffic = "";
+    if (collect_mode != CollectOff) traffic = " while both channels collect";
+    $display("rate: %0d x %0d RD job in %0d cycles, %.3f cycles per pixel%s", 1 << log2_size,
+             1 << log2_size, cycles, cycles_per_pixel, traffic);
     passed_before = passed;
     failed_before = failed;
     check(irq && cycles_per_pixel <= CyclesPerPixelMax, $sformatf(
