@@ -156,19 +156,21 @@ task collect_channel(int channel);
   end
 endtask
 
-function void collect_mark();
-  collect_beats[0] = digitizer0.beats_sent;
-  collect_beats[1] = digitizer1.beats_sent;
+// Beats that each port takes from the job's start to its end
+function void collect_mark(bit at_end);
+  longint beats;
+  for (int channel = 0; channel < 2; channel++) begin
+    beats = channel == 0 ? digitizer0.beats_sent : digitizer1.beats_sent;
+    collect_beats[channel] = at_end ? beats - collect_beats[channel] : beats;
+  end
 endfunction
 
-// Beats per cycle that each port took during the job
 function void collect_report(longint cycles);
-  longint beats;
   if (collect_mode == CollectOff) return;
   for (int channel = 0; channel < 2; channel++) begin
-    beats = (channel == 0 ? digitizer0.beats_sent : digitizer1.beats_sent) - collect_beats[channel];
     $display("%s: channel %0d took %0d beats in the job's %0d cycles, %.4f per cycle", test_name,
-             channel, beats, cycles, real'(beats) / real'(cycles));
+             channel, collect_beats[channel], cycles,
+             real'(collect_beats[channel]) / real'(cycles));
   end
 endfunction
 
@@ -218,13 +220,14 @@ task collect_time_job(int log2_size, output longint cycles);
       "STATUS.DONE_COUNT", status
   ) == 0 && cycle < watchdog_limit);
   start = cycle - 2;
-  collect_mark();
+  collect_mark(0);
   pass = get("STATUS.PASS", status);
   pass_start = start;
   fork
     begin
       while (!irq && cycle < watchdog_limit) @(posedge clk);
       finish_cycle = cycle;
+      collect_mark(1);
     end
     begin
       while (!irq && cycle < watchdog_limit) begin
