@@ -328,8 +328,11 @@ task test_cs_acceptance(int kind, int log2_default, int mode);
   check_equal(record.status, 0, "record status");
   collect_finish();
 
+  // No pass overwrites what an earlier one wrote, so every pass compares after the job
   for (int i = 0; i < 4; i++) begin
-    result = tb_chain_pass(cs_program[i], i == 3);
+    result = tb_chain_pass(cs_program[i], 1);
+    $display("%s: pass %s against the model, %0d words differ", test_name,
+             pass_names[cs_program[i]], result);
     check(result == 0, $sformatf("pass %s: %0d words differ from the model",
                                  pass_names[cs_program[i]], result));
   end
