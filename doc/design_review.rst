@@ -115,9 +115,11 @@ proof named below runs in ``make ci``.
        W ready 40 % of cycles, no beat lost and at least 0.99 beats per
        cycle taken) and ``test-top-cs_ingest`` (channel 1 at one sample per
        cycle and channel 0 with a few stalls, under random W backpressure,
-       rings compared byte for byte). No test measures the S1 rate while
-       both digitizers stream. ``test-top-cs_point2k`` times S1 on a
-       preloaded ring with ingest idle.
+       rings compared byte for byte). ``test-top-cs_point2k`` times S1
+       while both channels collect at 4,000 Hz, and
+       ``test-top-cs_collect``, which runs outside ``make ci``, times it
+       while both stream without pause and W ready is held low on a random
+       10 % of cycles (figures in the README).
    * - DR10
      - A window table loaded before the centroid is known stays centred on
        the old estimate after UPDATE.

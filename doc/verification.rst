@@ -96,6 +96,9 @@ make target and top-level tests by ``test-top-<name>``.
    * - SQNR, peak position, PSLR, ISLR and cycles per pixel
      - ``point2k``, ``rate``, ``random2k``, ``cs_point2k``, ``cs_random2k``,
        ``test-fft``
+   * - Pass rates while both digitizers collect, or stream without pause
+     - ``point2k``, ``rate``, ``cs_point2k``, ``collect`` and ``cs_collect``
+       (outside ``make test``)
    * - FFT sizes 256 to 16,384, both directions, back-to-back lines
      - ``test-fft``, ``sizes``, ``large`` (outside ``make test``)
    * - Reference chirp, replica and windows
@@ -129,6 +132,66 @@ make target and top-level tests by ``test-top-<name>``.
        ``test-rcmc``, ``test-dce`` and ``test-out``
    * - Mode absent in the build
      - ``cs_mode``, ``test-seq``
+
+Collection during a job
+-----------------------
+
+In service a job runs while both digitizers stream, and ingest wins every
+write arbitration on the memory port. The timed jobs of ``point2k`` and
+``cs_point2k`` therefore run beside the collection rate of the requirements,
+an 8,192-sample pulse per channel at 4,000 Hz, which is one pulse every
+83,333 cycles at 333 MHz. Within a pulse each channel sends one beat per
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Pulse length
+     - Period
+     - Ring
+   * - 0, the job's channel
+     - 2,048 samples (N_r of the job)
+     - 20,833 cycles
+     - the job's ring of 4,096 slots, from the pulse after the segment on
+   * - 1
+     - 8,192 samples
+     - 83,333 cycles
+     - 512 slots of its own, with ``CH1_RELEASE`` at its first count
+
+Both channels start before SUBMIT and stop after the completion interrupt.
+Channel 0 writes only the slots ahead of the segment in use. Its stream stops
+short of P0 plus the ring length, the first count that the release rules
+could drop while the raw pass runs, and reaching that count fails the test.
+Channel 1 has no job, so its ring holds every pulse of the run and its
+release point never moves. In the CS build both channels stop at the end of a
+four-pulse group, so every group is written out.
+
+After the job we wait until both channels have finished their last pulse.
+Every counter, the whole ring and every slot status word of each channel are
+then compared with the C ingest model, which takes the same packets and the
+same preload of the segment. ``OVERFLOWS`` and both overflow interrupt bits
+must be zero. As with ingest idle, the image must match the bit-true model at
+every pass and the job must stay within 2.8 cycles per pixel.
+``cs_random2k`` runs with ingest idle.
+
+``collect`` (RD) and ``cs_collect`` (CS) run a 1,024 x 1,024 point scene
+while both channels stream without pause, at one sample per cycle apart from
+the header beat, with two pulses queued at each port. They print the cycles
+of each pass and of the whole job, and the beats per cycle that each port
+took, with no rate limit. Their images and rings are checked as above.
+Channel 0 gets 8,192 slots in these runs, because it takes about a thousand
+pulses during the raw pass, while the segment is still protected. They run
+outside ``make test`` (``make test-top-collect`` and
+``make test-top-cs_collect``).
+
+Pass cycles come from ``STATUS.PASS``, which the testbench reads every 64
+cycles, so each boundary is known to within about 70 cycles. Reading back to
+back made a 2,048 x 2,048 run about a sixth slower. The job's total is exact
+to a few cycles, because the first pass start is found by reads back to back
+and the end by the interrupt pin. The plusarg ``+collect=0`` runs any of these
+jobs with the digitizers idle, and ``+collect=2`` with both streaming without
+pause.
 
 Simulation speed
 ----------------
