@@ -148,7 +148,7 @@ task collect_channel(int channel);
       do begin
         @(posedge clk);
         queued = channel == 0 ? digitizer0.pulses.size() : digitizer1.pulses.size();
-      end while (queued >= 2);
+      end while (queued >= 2 && !collect_stop);
     end else begin
       due += collect_period[channel];
       while (cycle < due && !collect_stop) @(posedge clk);
