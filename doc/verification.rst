@@ -256,6 +256,10 @@ testbenches that hit it.
        number
      - ``phgen_centroid_high_ambiguous``, ``phgen_centroid_low_ambiguous``
      - ``test-phgen``
+   * - Geometry two pass-C groups ahead of the phasor stream, and CS seeds
+       waiting for room in the seed queues
+     - ``phgen_geo_two_groups_ahead``, ``phgen_cs_seeds_wait_for_room``
+     - ``test-phgen``
    * - A 16,384-point line after a 1,024-point one
      - ``fft_16k_after_1k``
      - ``test-fft``

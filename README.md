@@ -155,6 +155,7 @@ build and kept under a digest of the unchanged tree.
 | `make formal-faults` | each planted fault of `dv/formal/faults.tsv` on a copy of `rtl/`, which must make its proof fail (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst`, merged from the data of a `COVERAGE=1` run (`make COVERAGE=1 coverage` runs `make test` instrumented first, `make coverage-report` only reports), with the exclusions in `dv/coverage/exclusions.tsv`; fails under 90 % or on a cover point never hit |
 | `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
+| `make test-top-collect`, `make test-top-cs_collect` | a 1,024 x 1,024 job of each build while both digitizers stream without pause, printing the cycles of each pass, outside `make test` |
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
 | `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_mul`, `rcmc_sum`, `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`, `phgen_cs_tiles_high`, `phgen_cs_reduce`, `out_power_lane`, `out_power_range`, `ingest_chan`, `ingest_cs_chan`, `spmul_lane`, `spmul_rd_lane`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`; prints cells, hold buffers, macros, slack per corner, router violations, wall time and peak memory |
@@ -324,7 +325,8 @@ Units and model:
 | `test-phgen` | sincos error against libm | 0.50 ulp | within 1 ulp |
 | `test-phgen` | pass C at N_r = 1,024, N_c = 512: cycles waited on geometry after the first beat, shift words included | 0 (65,536 beats in 65,536 cycles) | 0 |
 | `test-phgen` | pass S2 at N_r = 1,024, Φ2 and Φ3 sinks opened 2,150 and 4,300 cycles late: cycles waited on geometry after each stream's first phasor | 0, 0, 0 | 0 |
-| `test-phgen` | cycles waited on geometry at N_r = 256, pass C (N_c = 128) and pass S2 | 37,800 of 54,184 cycles; 15,624 per stream (0.5119 phasors per cycle) | none below 1,024 samples |
+| `test-phgen` | geometry engine cycles per bin, RD and CS build, every bin the same | 214 and 504 (860 per pass-C group of four bins) | |
+| `test-phgen` | cycles waited on geometry at N_r = 256, pass C (N_c = 128) and pass S2 | 38,052 of 54,436 cycles; 15,687 per stream (0.5109 phasors per cycle) | none below 1,024 samples |
 | `test-spmul` | pass S2 samples per cycle on each lane | 1.000 | 1 |
 | `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
 | `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
@@ -452,23 +454,20 @@ finished, so this tree is not a release.
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage` only, because it takes the two twiddle tables of 256 x 32
   bits for memories.
-- Gate-level. `make gls-top-reset` runs the RD block synthesized at
-  `LOG2_N = 8` with the five largest datapath units (`lip_fft` twice,
-  `lip_rcmc`, `lip_phgen`, `lip_out`, 1.28 million cells) kept at RTL,
-  because the whole 1.56 million-cell netlist does not fit in memory in
-  either simulator here. `make gls-top-chain` passes the `preload` job
-  through every pass at 512 x 512 on the same kind of netlist synthesized at
-  `LOG2_N = 9` (22 checks, SQNR 131.71 dB, 581,301 cycles in 3,331 s), on
-  the final RTL of the job descriptor store change, and `make gls-top-reset`
-  passes (294 checks) on it. `lip_out` and `lip_fft` pass their own unit
-  tests on their own netlists (`make gls-unit-out`, `make gls-unit-fft`).
-  `lip_rcmc` (371,317 cells) and `lip_phgen` (315,731) have not been run on
-  gates for lack of a memory window next to the layouts, since each needs
-  about 5 GB (see `doc/physical.rst`). `lip_spmul`, a gate unit of
-  `make gls-top-chain`, has been given a new multiply lane module since
-  that run (cycle-exact, shown equal to the old one over 50 million random
-  cycles in a side-by-side simulation not kept in the tree), and neither
-  gate-level run has been made again on the current RTL.
+- Gate-level. `make gls-top-reset` and `make gls-top-chain` run the RD
+  block synthesized at `LOG2_N = 9` with the five largest datapath units
+  (`lip_fft` twice, `lip_rcmc`, `lip_phgen`, `lip_out`) kept at RTL,
+  because the whole netlist does not fit in memory in either simulator
+  here. On the RTL of `1c134d0`, whose gate units are those of this tree,
+  `make gls-top-reset` passes (294 checks) and `make gls-top-chain` passes
+  the `preload` job through every pass at 512 x 512 (22 checks, SQNR
+  131.71 dB, 581,301 cycles in 2,476 s). `lip_rcmc` passes its own unit test
+  on its own netlist at `LOG2_N = 14` (`make gls-unit-rcmc`, 278,036 checks),
+  and `lip_fft` and `lip_out` passed theirs on earlier trees
+  (`make gls-unit-fft`, `make gls-unit-out`) and have not been run again
+  since (`lip_out` has had its power path split into modules). `make
+  gls-unit-phgen` has not been run, for lack of a memory window next to the
+  layouts (see `doc/physical.rst`).
 - CI time on two cores is 91 minutes (5,454 s on an otherwise idle
   machine, see "CI time"), 54 s over the 90 aimed at and inside the
   120-minute limit. The parts that cost most are the top-level tests
@@ -523,14 +522,24 @@ finished, so this tree is not a release.
 - The soak tests (`test-top-soak`, `test-top-cs_soak`) send ABORT and
   UPDATE only where no job can end before the request takes effect, so that
   the record order is fixed, and never ABORT a job in its last pass or
-  UPDATE a running job that is not held. The order of records when ABORT
-  cancels a load while jobs of the same channel are queued is specified but
-  aimed at by no top-level test (`test-top-abort_load` has one job per
-  channel). The soak tests reach few clean job ends (6 and 8), because most
-  of their jobs are aborted inside the time CI allows.
-- No test measures a pass's rate while both digitizers stream at full rate.
-  The pass rates of "Measured results" are taken with ingest idle, and
-  ingest has priority on the memory port.
+  UPDATE a running job that is not held. ABORT in a last pass is aimed at by
+  `test-top-cs_abort_passes` (S3), and ABORT of a first load with jobs of
+  the channel queued by `test-top-abort_queue` and `test-top-cs_abort_queue`.
+  The soak tests reach few clean job ends (6 and 8), because most of their
+  jobs are aborted inside the time CI allows. A version of the soak that
+  also aimed at those two cases cut its clean, image-checked jobs to one in
+  each build, and was not kept.
+- With both digitizers streaming without pause at one sample per cycle
+  (`make test-top-collect`, outside `make test`), passes B and C of the RD
+  build take 0.571 and 0.567 cycles per pixel against 0.424 and 0.422 with
+  ingest idle, and the whole 1,024 x 1,024 job 2.572 against 2.280. In the
+  CS build (`make test-top-cs_collect`) S1 takes 0.583 against 0.504. The
+  plan's budget leaves the passes about 0.75 W beats per cycle beside
+  full-rate ingest, which B and C (0.5 each) should not exceed, so the
+  slowdown points at the corner-turn writer waiting behind ingest bursts
+  (W beats follow AW order). This has not been looked into in the RTL. At
+  the sample rate of collection the timed 2,048 x 2,048 jobs stay at 2.415
+  (RD) and 1.995 (CS) cycles per pixel, within the 2.8 required.
 - The read value of the write-only registers (`CMD`, `DONE_POP`) is not
   given by the interface specification, so `test-top-regmap` checks only
   their addresses.
@@ -558,7 +567,7 @@ finished, so this tree is not a release.
   covered at unit level (`test-out`).
 - Size: `lip_rcmc` keeps its window buffers in flip-flops (about 52,000),
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, and the CS
-  build's three geometry engines are about 119,000 cells each. `lip_out` is
+  build's geometry engine is about 120,000 cells. `lip_out` is
   about 110,000 cells with the power path.
 - Planted bugs: M56 is killed by a white-box assertion of the clear rule in
   `lip_rcmc_chk`, because the fault is otherwise equivalent after reset.
