@@ -414,6 +414,8 @@ module tb_phgen #(
 
   always @(posedge clk) probe_cycle <= probe_cycle + 1;
 
+  // The gate-level run of this testbench has no internal names to probe
+`ifndef GLS_UNIT_LOG2_N
   if (BUILD == BUILD_RD) begin : g_rd_probe
     int group_first = 0;
 
@@ -425,6 +427,7 @@ module tb_phgen #(
       end
     end
   end
+`endif
 
   task automatic test_pass_c(int log2_nr, int chirp_len, geometry_t cfg, int stop_after,
                              output int cycles);
@@ -606,8 +609,10 @@ module tb_phgen #(
     $display("pass C at N_r 1024, N_c 512: %0d beats in %0d cycles from the first, %0d cycles",
              pass_beats, phasor_span, geometry_waits);
     $display("  waited on geometry, %0d of them for a shift word", shift_waits);
+`ifndef GLS_UNIT_LOG2_N
     $display("pass C at N_r 1024, N_c 512: at most %0d cycles of geometry a group",
              group_geo_cycles);
+`endif
     $display("pass C at N_r 1024, N_c 512: %0d of %0d lines start above 64 cells", lines_over,
              pass_beats / 256);
     check(geometry_waits == 0, $sformatf(

@@ -97,6 +97,7 @@
   // Start to done of the engine inside the unit
   int cs_engine_cycles = 0;
 
+`ifndef GLS_UNIT_LOG2_N
   if (BUILD == BUILD_CS) begin : g_cs_probe
     int engine_first = 0;
 
@@ -107,6 +108,7 @@
       end
     end
   end
+`endif
 
   always @(posedge clk) begin
     cs_cycle <= cs_cycle + 1;
