@@ -203,8 +203,39 @@ into ``seeds.phase3``. ``make synth-phgen`` on the same RTL gives +279.6 ps
 for ``lip_phgen`` at ``LOG2_N`` 10 (307,151 cells), from the state register of
 geometry engine 3 to the remainder of its square root and division, and
 +1,005.3 ps for ``lip_spmul`` (59,340 cells). The full-size ``make synth-rd``
-figures above are from the RTL before this change and have not been taken
-again.
+figures above are from the RTL before this change.
+
+Each build now has one geometry engine in ``lip_phgen`` instead of four (RD)
+or three (CS), which is what keeps pass C and S2 at full rate from 1,024 range
+samples up (see the design document). ``make synth-rd SYNTH_UNITS=phgen
+SYNTH_TIMING=units`` and the same for ``synth-cs`` synthesized and timed that
+unit alone at full size on the RTL of ``ef672dc``, whose ``rtl/`` is that of
+this tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lip_phgen`` at ``LOG2_N`` 14
+     - Before, cells
+     - Before, setup slack (ps)
+     - After, cells
+     - After, setup slack (ps)
+   * - RD build
+     - 316,107 (``2ff6055``)
+     - +315.0
+     - 230,577
+     - +490.8
+   * - CS build
+     - 649,855 (``9ea4ea4``)
+     - +308.9
+     - 394,436
+     - +305.4
+
+The RD worst path now runs from the engine's state register to the remainder
+of its square root and division, and the CS one inside the seed program, from
+its step counter to its program counter. ``SYNTH_TIMING=units`` times the
+named units alone and links nothing, so the linked block has not been timed
+on this RTL, and the other units keep the figures of the table above.
 
 The worst RD unit path is in ``lip_seq``, from the staging bank port
 (``job.stage``) into the completion record store, +226.9 ps. ``lip_seq`` has
@@ -766,10 +797,13 @@ Every layout below ran under the constraints of "Constraints", with hold
 repaired to a 20 ps margin. Each ran from its own clone of the tree, at most
 three at a time with two router threads each (``PNR_CORES=2``) on six cores,
 beside test and synthesis builds held to the other two. ``route`` ran on
-the tree of commit ``17c725a`` and the others on ``269c3b9``, which adds
-only the utilization of ``phgen_cs_reduce``. Later commits change no RTL
-that these layouts read, since the flow leaves out checker and bind files.
-Every figure was printed by ``make pnr PNR_UNIT=<unit>``.
+the tree of commit ``17c725a``, the next five on ``269c3b9``, which adds
+only the utilization of ``phgen_cs_reduce``, and ``dce``, ``fft_stage`` and
+``phgen_cs_tiles_high`` on ``1c134d0``. Later commits change no RTL that
+these layouts read, since the flow leaves out checker and bind files and
+the geometry engine changes of ``lip_phgen`` leave the tile products of the
+CS multiply as they were. Every figure was printed by
+``make pnr PNR_UNIT=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -851,6 +885,39 @@ Every figure was printed by ``make pnr PNR_UNIT=<unit>``.
      - 151 min, 103 of them running
      - 8.4 GB
      - passed
+   * - ``dce``
+     - 10
+     - 27,970
+     - 22
+     - 8
+     - +1,365.5, +1,709.9
+     - +42.9, +12.6
+     - 0
+     - 103 min
+     - 8.2 GB
+     - passed
+   * - ``phgen_cs_tiles_high``
+     - (none)
+     - 31,510
+     - 0
+     - 0
+     - +411.6, +1,267.4
+     - +82.0, +52.5
+     - 0
+     - 82 min
+     - 7.5 GB
+     - passed
+   * - ``fft_stage``
+     - 10
+     - 33,907
+     - 85
+     - 2
+     - +431.0, +1,030.7
+     - +59.8, +16.3
+     - 0
+     - 111 min
+     - 9.2 GB
+     - passed
 
 ``phgen_cs_reduce`` first stopped in pin placement at 45 % utilization. Its
 3,151 ports need a die perimeter of 303 µm and 45 % gives 263 µm, so it
@@ -858,6 +925,17 @@ runs at 30 %.
 ``out_power_lane`` was held for 48.5 minutes at the end of global routing,
 to keep memory for ``csr`` and for the timing of the linked block in
 ``make synth-rd``, so 103 minutes of its wall time were running.
+
+``dce``, ``fft_stage`` and ``phgen_cs_tiles_high`` ran side by side, with
+four to six test and synthesis builds on the same eight cores. Their three
+detailed routers together reached 22.8 GB, past the 24 GB machine with the
+builds beside them, and a swap file taken for that carried about 7 GB for
+half an hour. Their wall times are therefore long for their size. Three
+layouts of 30,000 cells or more do not fit in this machine together with
+builds. ``fft_stage`` is the largest stage with a twiddle multiply at
+``LOG2_N = 10``, and its BC hold slack of +16.3 ps is below the 20 ps aim
+of the repair, since the repair runs on global-route parasitics, but it is
+positive.
 
 Timing the ports from the clock tree removed nearly all hold repair.
 ``route`` needs no hold buffer at all, where the virtual clock cost it 168,
@@ -958,11 +1036,10 @@ Cell counts are from the flow's own synthesis step
 
 * ``seq`` (34,925 cells, the slot parameter sets in a RAM), whose one
   earlier attempt had not finished detailed routing (router at 10.8 GB).
-* ``dce`` (28,016 cells after global routing in an earlier round) and
-  ``rcmc_sum`` (31,753), whose earlier attempts were stopped or killed out
+* ``rcmc_sum`` (31,753), whose earlier attempts were stopped or killed out
   of memory in detailed routing.
-* ``phgen_cs_tiles_high`` (30,337), ``phgen_geo`` (32,311), ``fft_stage``
-  (33,774), ``phgen_cs_seed`` (34,576), ``phgen_cs_tiles`` (34,635),
+* ``phgen_geo`` (32,311 before its input registers), ``phgen_cs_seed``
+  (34,576 before its input registers), ``phgen_cs_tiles`` (34,635),
   ``ingest_chan`` (35,118), ``rcmc_mul`` (35,563), ``ingest_cs_chan``
   (45,837) and ``ct`` (45,917).
 * ``spmul_lane`` (35,533) and ``spmul_rd_lane`` (37,315), the

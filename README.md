@@ -370,8 +370,14 @@ timed from a flip-flop clock pin, and the CS build has not been run again
 | whole block, linked | 1,650,960 cells, 511 macros | +315.0 ps | 1,657,871 cells, 431 macros | +308.9 ps |
 | worst path into any unit from another unit or a port | | +556.7 ps (a port into `lip_csr`) | | +1,002.4 ps (`lip_csr` into `lip_seq`) |
 
-Every RD unit meets 3.0 ns alone and linked on the current RTL, and so does
-every path between units. The CS build met it on the earlier RTL.
+Every RD unit met 3.0 ns alone and linked on the RTL before the geometry
+engine change, and so did every path between units. The CS build met it on
+the earlier RTL. `lip_phgen` now has one geometry engine in each build, and
+`make synth-rd SYNTH_UNITS=phgen SYNTH_TIMING=units` (and the same for
+`synth-cs`) synthesized and timed it alone at full size on the current RTL:
+230,577 cells at +490.8 ps in the RD build (316,107 before) and 394,436
+cells at +305.4 ps in the CS build (649,855 before, on the earlier RTL). The
+linked block has not been timed again on the current RTL.
 
 Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
 ports timed from the clock pin of the unit's first flip-flop, hold repaired
@@ -386,6 +392,9 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 | `axi` | (none) | 17,531 | 522 | 5 | +684.8, +924.4 ps | +61.0, +19.9 ps | 0 | 87 min | 6.7 GB | passed |
 | `csr` | 14 | 18,420 | 0 | 0 | +112.3, +622.5 ps | +82.0, +53.2 ps | 0 | 112 min | 8.0 GB | passed |
 | `out_power_lane` | (none) | 26,479 | 35 | 0 | +603.8, +1,382.0 ps | +48.8, +24.9 ps | 0 | 151 min, 48.5 of them held | 8.4 GB | passed |
+| `dce` | 10 | 27,970 | 22 | 8 | +1,365.5, +1,709.9 ps | +42.9, +12.6 ps | 0 | 103 min | 8.2 GB | passed |
+| `phgen_cs_tiles_high` | (none) | 31,510 | 0 | 0 | +411.6, +1,267.4 ps | +82.0, +52.5 ps | 0 | 82 min | 7.5 GB | passed |
+| `fft_stage` | 10 | 33,907 | 85 | 2 | +431.0, +1,030.7 ps | +59.8, +16.3 ps | 0 | 111 min | 9.2 GB | passed |
 
 Under the earlier virtual-clock port constraints `route`, `csr` and `axi`
 needed 168, 3,204 and 4,133 hold buffers. The 522 left in `axi` all sit on
@@ -438,19 +447,21 @@ in the RTL. The release work (a clean layout of every unit under the
 current constraints, and the gate-level runs on the final RTL) is not
 finished, so this tree is not a release.
 
-- Layout. `route`, `csr`, `axi`, `phgen_cs_reduce`, `out_power_range` and
-  `out_power_lane` have passing layouts under the current constraints. The
-  other units and parts of both builds have none, for lack of machine time:
-  `seq`, `dce`, `ct`, `rcmc_sum`, `rcmc_mul`, `fft_stage`,
-  `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`, `phgen_cs_tiles_high`,
+- Layout. `route`, `csr`, `axi`, `phgen_cs_reduce`, `out_power_range`,
+  `out_power_lane`, `dce`, `phgen_cs_tiles_high` and `fft_stage` have
+  passing layouts under the current constraints. The other units and parts
+  of both builds have none yet, for lack of machine time: `seq`, `ct`,
+  `rcmc_sum`, `rcmc_mul`, `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`,
   `ingest_chan`, `ingest_cs_chan`, `spmul_lane` and `spmul_rd_lane`
-  (28,000 to 46,000 cells each, see `doc/physical.rst`). A layout of that
-  size takes one to two hours and 6 to 11 GB here, and three fit in the
-  machine at once.
-- Full-size synthesis. `make synth-rd` ran on the current RTL and every RD
-  unit meets 3.0 ns alone and linked. `make synth-cs` has not been run since
-  the units were split for layout and the ports were timed from a flip-flop
-  clock pin, so its columns in the table are from the earlier RTL.
+  (31,000 to 46,000 cells each, see `doc/physical.rst`). A layout of that
+  size takes 80 to 110 minutes and 7.5 to 9.2 GB here beside other work,
+  and only two fit in the machine at once with builds beside them.
+- Full-size synthesis. `make synth-rd` ran whole on the RTL before the
+  geometry engine change, and every RD unit met 3.0 ns alone and linked.
+  Since then only `lip_phgen` has been synthesized and timed again, alone.
+  `make synth-cs` has not been run whole since the units were split for
+  layout and the ports were timed from a flip-flop clock pin, so its
+  columns in the table are from the earlier RTL.
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage` only, because it takes the two twiddle tables of 256 x 32
   bits for memories.
