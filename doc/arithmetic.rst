@@ -334,9 +334,10 @@ negates, where negation flips the sign bit of a non-zero value only.
 
 For example, P = 0x40000000 (a quarter cycle) is octant 2 with t = 0, so
 Ys = 0, Yc = 2^62 and the result is (+0, 1.0). The folding keeps both products
-of each sum non-negative, and there is no cancellation. On 100,000 random
-phases and on every table point the result is within 0.501 ulp of the exact
-value. The unit test requires 1 ulp.
+of each sum non-negative, and there is no cancellation. ``make test-phgen``
+checks every table point and 20,000 random phases (a million with
+``SLOW=1``) against libm and fails beyond 1 ulp. Its worst error is in the
+README.
 
 Geometry engine
 ^^^^^^^^^^^^^^^
@@ -391,6 +392,12 @@ over the range cell r:
 where PHASE0, PHASE1 and CELL0 are the 64-bit word pairs as unsigned
 integers. The truncations add at most (PHASE1 + 1) * 2^-64 cycle per cell
 along a line, about 2^-39 cycle over 16,384 cells at 2,000 cycles per cell.
+
+These values are a function of the bin and the job's words alone. How many
+engines compute them, and in which cycle, changes no bit, so each build has
+one engine and its rate is a matter of the design document. A bin whose S
+saturates takes S = 2^64 - 1, as above, after the same number of cycles as
+any other bin.
 
 Azimuth filter (pass C)
 ^^^^^^^^^^^^^^^^^^^^^^^
