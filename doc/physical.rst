@@ -77,8 +77,11 @@ both.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-The RD build was synthesized whole at full size on the RTL of ``c71fa66``,
-the last change under ``rtl/``. In that RTL the RD ``lip_spmul``, the power
+The RD build was synthesized whole at full size on the RTL of ``c71fa66``.
+The later changes under ``rtl/`` are the merged multiply lane of
+``lip_spmul``, synthesized again below, checker modules, which synthesis
+leaves out, and the geometry engines of ``lip_phgen``, given further down.
+In that RTL the RD ``lip_spmul``, the power
 path of ``lip_out``, the CS geometry engines of ``lip_phgen`` and the tap
 multipliers and adder tree of ``lip_rcmc`` are modules of their own. Every
 unit was synthesized from scratch in two runs. ``make synth-rd SYNTH_JOBS=2
@@ -266,7 +269,7 @@ so the false path from ``rst_n`` leaves them with no timed path and
 ``check_setup`` reports. In layout ``rst_n`` is timed, and both outputs are
 constrained there.
 
-Unit synthesis is one Yosys process per unit. The RD run had two cores that
+Unit synthesis is one Yosys process per unit. The first RD run, on ``c71fa66``, had two cores that
 were shared with other builds, so its wall times are long for the work done.
 The longest units were the two FFTs (2,296 s and 2,706 s, 1.18 and 1.19 GB),
 ``lip_phgen`` (2,522 s, 1.30 GB) and ``lip_rcmc`` (1,566 s, 1.24 GB).

@@ -123,7 +123,8 @@ make target and top-level tests by ``test-top-<name>``.
      - ``test-seq``, ``abort_reads``, ``read_error``, ``cs_abort``,
        ``test-axi``, ``test-out``
    * - Output formats, trims, strides, 1 to 8 looks per axis
-     - ``test-out``, ``power3x5``, ``power8x8``
+     - ``test-out``, ``power3x5``, ``power8x8``, ``power1x1``, ``power8x1``,
+       ``power1x8``
    * - Registers, interrupts, QUIESCE
      - ``test-csr``, ``regs``, ``reset``
    * - Reset under traffic and an access in the first cycle after it
@@ -400,7 +401,7 @@ top-level testbenches.
        field bits
 
 A test that misses a cycle it aims at fails, and every test in the table
-passes in the CI run that the README gives under "CI time". ``job_end`` and
+passes in the ``.ci/run`` of commit ``2ff6055``. ``job_end`` and
 ``cs_job_end`` once failed on the ``record_per_job`` assertion of
 ``lip_seq_chk``, whose record model
 did not let a job that ends in the request cycle of a SUBMIT free its slot,

@@ -29,8 +29,9 @@ and firmware drives it through APB registers.
 The specification is in `doc/`: `interface.rst` (ports, registers, jobs,
 memory layouts, output formats, errors), `arithmetic.rst` (bit-true
 arithmetic, FFT, phase path, interpolation, chirp scaling and detected power),
-`design.rst` (units, pass control and streams), one note per unit,
-`physical.rst` and `design_review.rst`. The C register header is
+`design.rst` (units, pass control and streams), notes on `lip_fft`,
+`lip_ct`, `lip_rcmc`, `lip_out`, `lip_ingest` and `lip_axi`, `formal.rst`,
+`verification.rst`, `physical.rst` and `design_review.rst`. The C register header is
 `sw/lip_regs.h`.
 
 ## Features
@@ -195,7 +196,7 @@ only their CPU times add up.
 | Top-level tests | every `test-top-*` | 4,369 | 74.6 | 1,227 | 82.9 |
 | of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 45.3 | | 50.2 |
 | of which the short tests | the other 57 `test-top-*` | | 29.3 | | 32.7 |
-| Planted-bug rows | the 55 rows of `mutants` | 2,589 | 43.1 | 1,244 | 48.3 |
+| Planted-bug rows | the 55 rows that `mutants` had then | 2,589 | 43.1 | 1,244 | 48.3 |
 | Unit tests | every `test-<unit>` and `test-model` | 513 | 8.5 | 524 | 9.2 |
 | Proofs | `formal`, 19 proofs | 702 | 11.8 | 747 | 13.2 |
 | Elaboration checks | `elab` | 379 | 6.4 | 201 | 6.7 |
@@ -331,7 +332,7 @@ Units and model:
 | `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
 | `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
 | `test-model` | CS float64 image against the NumPy chain with its own phases, two scenes | 191.9 and 173.6 dB | |
-| `test-top-point2k`, `test-top-cs_point2k`, `test-top-random2k` | simulation speed on the shared machine (load 11 to 25 on eight cores), after the checkers stopped sampling whole arrays | 9,935, 8,964 and 16,536 cycles per second; 4 to 8 % faster than before in side-by-side runs of the first 1.5 million cycles | |
+| `test-top-point2k`, `test-top-cs_point2k`, `test-top-random2k` | simulation speed on the shared machine (load 11 to 25 on eight cores), after the checkers stopped sampling whole arrays | 9,935, 8,964 and 16,536 cycles per second; 4 to 5 % more cycles per wall second and 8 % more per CPU second than before, in side-by-side runs by hand of the first 1.5 million cycles | |
 
 The RD point and random scenes use an L-band geometry with real migration:
 0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of 1,000 Hz and
@@ -432,7 +433,8 @@ S1 and S2 (at N_r = 4) and S3. Bounded short of a pass or a whole job: S1 at
 N_r = 8 (depth 36), the `lip_seq` queue order (depth 16), and the W order,
 idle and QUIESCE rules of `lip_axi` (depth 10). `make formal-faults` shows
 that each proof fails on one planted one-line fault (21 rows, all caught
-when last run).
+in its run on commit `c71fa66`, before the sequencer and accumulator
+harnesses changed).
 
 Coverage (`make coverage`, in CI, `doc/verification.rst`): the `.ci/run`
 of commit `2ff6055` printed 4,338 of 4,347 lines (99.8 %), 1,765 of 1,765
@@ -562,7 +564,7 @@ finished, so this tree is not a release.
   hours.
 - Simulation speed. About 94 % of a top-level cycle is the verilated RTL and
   its checkers, so the testbench offers little more to gain. Removing the
-  checkers' whole-array sampling gave 4 to 8 %.
+  checkers' whole-array sampling gave 4 to 5 % more cycles per wall second.
 - `test-top-abort_reads` sees exactly 128 reads in flight at the abort in
   pass B and `test-top-cs_abort` 129 in S1, so the corner turn meets the
   requirement with a margin of at most one read.
