@@ -202,11 +202,15 @@ words into registers of their own in the cycle after ``start`` (see
 a register and no timing exception is needed. On the RTL of ``6eb1840``
 ``make synth-phgen-cs`` meets 3.0 ns with +151.1 ps (121,348 cells). Its worst
 path lies inside the seed program, from ``f0`` through the 64-bit seed sum
-into ``seeds.phase3``. ``make synth-phgen`` on the same RTL gives +279.6 ps
-for ``lip_phgen`` at ``LOG2_N`` 10 (307,151 cells), from the state register of
-geometry engine 3 to the remainder of its square root and division, and
-+1,005.3 ps for ``lip_spmul`` (59,340 cells). The full-size ``make synth-rd``
-figures above are from the RTL before this change.
+into ``seeds.phase3``. ``make synth-phgen`` on the same RTL gave +279.6 ps
+for ``lip_phgen`` at ``LOG2_N`` 10 (307,151 cells, four engines), from the
+state register of geometry engine 3 to the remainder of its square root and
+division, and +1,005.3 ps for ``lip_spmul`` (59,340 cells). On the RTL of
+``5004ae3``, with one engine per build, ``make synth-phgen`` gives +356.1 ps
+for ``lip_phgen`` (223,490 cells) and +1,005.3 ps for ``lip_spmul``, and
+``make synth-phgen-cs`` gives +151.1 ps (121,348 cells) as before, since the
+engine itself did not change. The full-size ``make synth-rd`` figures above
+are from the RTL before these changes.
 
 Each build now has one geometry engine in ``lip_phgen`` instead of four (RD)
 or three (CS), which is what keeps pass C and S2 at full rate from 1,024 range

@@ -186,9 +186,13 @@ GLS_UNIT_TB_fft = --top-module tb_fft -GLOG2_N=$(GLS_UNIT_LOG2_N_fft) rtl/lip_pk
 GLS_UNIT_TB_rcmc = --top-module tb_rcmc -CFLAGS -I$(ROOT)/dv/model rtl/lip_pkg.sv rtl/tables/lip_interp_pkg.sv \
 	rtl/if/lip_stream_if.sv rtl/if/lip_pass_if.sv rtl/if/lip_shift_if.sv rtl/if/lip_evt_if.sv \
 	dv/unit/rcmc/tb_rcmc.sv $(ROOT)/dv/unit/rcmc/rcmc_ref.c $(ROOT)/dv/model/lip_fp.c
+# The testbench's own sincos and geometry engine instances, which check those
+# modules alone, stay at RTL beside the netlist of the whole unit.
 GLS_UNIT_TB_phgen = --top-module tb_phgen -CFLAGS -I$(ROOT)/dv/model +incdir+dv/unit/phgen rtl/lip_pkg.sv \
 	rtl/tables/lip_sincos_pkg.sv rtl/if/lip_stream_if.sv rtl/if/lip_phasor_if.sv rtl/if/lip_shift_if.sv \
-	rtl/if/lip_pass_if.sv rtl/phgen/lip_phgen_cs_pkg.sv dv/unit/phgen/tb_phgen.sv \
+	rtl/if/lip_pass_if.sv rtl/phgen/lip_phgen_cs_pkg.sv rtl/common/lip_delay.sv rtl/phgen/lip_phgen_compress.sv \
+	rtl/phgen/lip_phgen_mul.sv rtl/phgen/lip_phgen_round.sv rtl/phgen/lip_phgen_sincos.sv rtl/phgen/lip_phgen_geo.sv \
+	dv/unit/phgen/tb_phgen.sv \
 	$(ROOT)/dv/unit/phgen/phgen_ref.c $(ROOT)/dv/unit/phgen/phgen_cs_ref.c $(ROOT)/dv/model/lip_fp.c
 GLS_UNIT_TB_out = --top-module tb_out --timescale 1ns/1ps rtl/lip_pkg.sv rtl/if/*.sv \
 	dv/unit/ingest/tb_axi_wr_mem.sv dv/unit/out/tb_out.sv $(ROOT)/dv/unit/out/out_ref.c
