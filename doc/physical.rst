@@ -755,6 +755,15 @@ with BAD_CHIRP and the test fails, which is why the gate-level runs use
        Verilator 441 s and 4.46 GB, then the C++ 460 s with one job and
        3.15 GB
      - 666,442 cycles in 782 s, 33 MB
+   * - ``make gls-unit-phgen``, ``5004ae3``
+     - ``lip_phgen`` (RD, one geometry engine) at ``LOG2_N = 14``, 230,577
+       cells from ``make synth-rd``
+     - ``phgen: 249181 passed, 0 failed``, the same checks and cycle count
+       as on RTL. The testbench's own sincos and geometry engine instances,
+       which check those modules alone, stay at RTL
+     - flattening 92 s and 2.74 GB, Verilator 451 s and 3.73 GB, then the
+       C++ 315 s with one job and 2.73 GB
+     - 787,710 cycles in 384 s, 28 MB
 
 Two copies of the ``lip_csr`` testbench, each with one expectation broken,
 were run through the same recipe to confirm that the checks can fail. One
@@ -773,10 +782,9 @@ about 11 to 12 kB per cell to flatten a unit. A C++ compile job at ``-O0``
 took up to 1.6 GB in the earlier builds and up to 3.15 GB in the
 ``1c134d0`` builds, so two compile jobs can need more than 6 GB together.
 
-``make gls-unit-phgen`` has not been run. ``lip_phgen`` (315,731 cells at
-``LOG2_N = 14`` in ``make synth-rd``) is being changed after ``1c134d0``,
-so a netlist of that commit would not stand. By the ``lip_rcmc`` figures
-it needs about 3.6 GB to flatten and 3.8 GB in Verilator.
+``make gls-unit-phgen`` ran for the first time on the RTL with one
+geometry engine, on the RD build only, since its recipe synthesizes with
+``make synth-rd``. The CS ``lip_phgen`` has not been run on gates.
 ``make gls-unit-fft`` and ``make gls-unit-out`` have not been run again on
 ``1c134d0``. Their rows are from the earlier RTL, and ``lip_out`` has changed since (the power path in
 lane and range modules, and the shared delay-line module).

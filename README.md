@@ -474,13 +474,13 @@ finished, so this tree is not a release.
   here. On the RTL of `1c134d0`, whose gate units are those of this tree,
   `make gls-top-reset` passes (294 checks) and `make gls-top-chain` passes
   the `preload` job through every pass at 512 x 512 (22 checks, SQNR
-  131.71 dB, 581,301 cycles in 2,476 s). `lip_rcmc` passes its own unit test
-  on its own netlist at `LOG2_N = 14` (`make gls-unit-rcmc`, 278,036 checks),
-  and `lip_fft` and `lip_out` passed theirs on earlier trees
+  131.71 dB, 581,301 cycles in 2,476 s). `lip_rcmc` and the RD `lip_phgen`
+  pass their own unit tests on their own netlists at `LOG2_N = 14` on the
+  current RTL (`make gls-unit-rcmc`, 278,036 checks, `make gls-unit-phgen`,
+  249,181 checks). `lip_fft` and `lip_out` passed theirs on earlier trees
   (`make gls-unit-fft`, `make gls-unit-out`) and have not been run again
-  since (`lip_out` has had its power path split into modules). `make
-  gls-unit-phgen` has not been run, for lack of a memory window next to the
-  layouts (see `doc/physical.rst`).
+  since (`lip_out` has had its power path split into modules), and the CS
+  `lip_phgen` has not been run on gates (see `doc/physical.rst`).
 - CI time on two cores is 91 minutes (5,454 s on an otherwise idle
   machine, see "CI time"), 54 s over the 90 aimed at and inside the
   120-minute limit. The parts that cost most are the top-level tests
