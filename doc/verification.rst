@@ -577,14 +577,22 @@ RECORD_FULL, each kind of UPDATE result, ABORT of both channels, a hold, and
 a clean, a removed and a stopped job.
 
 With the seeds and the 2,000,000 cycles of ``dv/top/top.mk``, ``soak``
-accepted 70 of 148 SUBMIT (36 refused with QUEUE_FULL and 42 with
-RECORD_FULL) and read 70 records: 6 clean jobs whose images matched, 55
-removed and 9 stopped by 30 ABORTs, with up to 15 records waiting. It passed
-6,930 checks in 2,002,904 cycles and 101 to 102 s of CPU time in two runs. ``cs_soak`` accepted
-57 of 111 SUBMIT (21 QUEUE_FULL, 33 RECORD_FULL) and read 57 records: 8
-clean with matching images, 38 removed and 11 stopped by 19 ABORTs, with up
-to 16 records waiting. It passed 6,601 checks in 2,003,435 cycles and 98 to
-118 s of CPU time in two runs on the shared machine. No SUBMIT met a job end in either run.
+accepted 75 of 157 SUBMIT (45 refused with QUEUE_FULL and 37 with
+RECORD_FULL) and read 75 records: 5 clean jobs whose images matched, 61
+removed and 9 stopped by 23 ABORTs, with up to 10 records waiting. It passed
+7,029 checks in 2,002,716 cycles and 58 s of CPU time. ``cs_soak`` accepted
+126 of 278 SUBMIT (70 QUEUE_FULL, 82 RECORD_FULL) and read 126 records: 1
+clean with a matching image, 107 removed and 18 stopped by 35 ABORTs, with
+up to 16 records waiting. It passed 8,192 checks in 2,003,033 cycles and
+54 s of CPU time. No SUBMIT met a job end in either run.
+
+Since the geometry engine change, pass C of a 256 x 256 job waits on
+geometry, so jobs end more slowly. On that RTL the RD seed no longer reached
+RECORD_FULL (82 SUBMIT, none refused for record space), so a lazy spell, in
+which records are left unread, now always submits in bursts up to the full
+queue. Longer lazy spells alone did not reach it. The burst rule cut the
+clean jobs of ``cs_soak`` from 5 to 1, and the image checks of clean jobs
+rest on the other top-level tests more than on the soak.
 
 Every one of these tests passes in both builds in the CI run that the README
 gives under "CI time". The tries and check counts below were printed again

@@ -493,10 +493,12 @@ task soak_iteration(bit submitting);
   held = get("STATUS.HELD", soak_status);
 
   // Modes: records left unread for a while, and bursts of SUBMIT that run
-  // into the full queue, else a few jobs queued at most
+  // into the full queue, else a few jobs queued at most. A lazy spell always
+  // bursts, because 256 x 256 jobs wait on geometry in pass C and end too
+  // slowly to fill the record store by themselves.
   if (cycle >= soak_mode_until) begin
     soak_lazy = $urandom_range(2) == 0;
-    soak_burst = $urandom_range(soak_lazy ? 1 : 4) == 0;
+    soak_burst = soak_lazy || $urandom_range(4) == 0;
     soak_cap = $urandom_range(1, 4);
     soak_mode_until = cycle + $urandom_range(30_000, 250_000);
   end

@@ -261,7 +261,7 @@ RD build, top level:
 | `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | 107 checks passed; the ended job's slot taken by the SUBMIT | |
 | `test-top-nine_records` | eight jobs queued, one CMD write with SUBMIT, ABORT0 and ABORT1 whose request cycle is the cycle the active job ends | nine records in one cycle in the specified order, the new job in the ended job's slot, none lost (154 checks) | |
 | `test-top-record_full` | records left unread until SUBMIT is refused, then DONE_POP and the same SUBMIT | RECORD_FULL with the queue unchanged, then accepted (94 checks) | |
-| `test-top-soak` | 2 million cycles of SUBMIT, UPDATE, RESUME, ABORT, STEP and DONE_POP at random times on 256 x 256 jobs of both channels, every record and refusal predicted by a firmware model of the queue from the interface specification | 148 SUBMITs, 70 accepted (36 QUEUE_FULL, 42 RECORD_FULL), 70 records with none lost or repeated (6 clean with their images bit-exact, 55 removed, 9 stopped), queue drained, 6,930 checks | |
+| `test-top-soak` | 2 million cycles of SUBMIT, UPDATE, RESUME, ABORT, STEP and DONE_POP at random times on 256 x 256 jobs of both channels, every record and refusal predicted by a firmware model of the queue from the interface specification | 157 SUBMITs, 75 accepted (45 QUEUE_FULL, 37 RECORD_FULL), 75 records with none lost or repeated (5 clean with their images bit-exact, 61 removed, 9 stopped), queue drained, 7,029 checks | |
 | `test-top-submit_empty` | SUBMIT into an empty queue, and the first SUBMIT after a block reset with stale rows in the slot RAM; SUBMIT in the first cycle after reset | the first pass runs on the new set, every pass of the 256 x 256 job bit-exact; the first-cycle SUBMIT is rejected because reset clears the staging bank (115 checks) | |
 | `test-top-update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after a pass-start load grant, each followed at once by staging writes for another job; the tries aimed at the grant cycle run the pass before it on memory timing restarted from one seed | each pass on the set the cut-off rule gives, output pass equal to the model; the grant cycle hit on the second try aimed at it (125 checks) | |
 | `test-top-abort_load` | ABORT0 in every cycle from one before a first-load grant to G + 28 | one ABORTED record and no AR or AW each time; the queue usable after (472 checks) | |
@@ -304,7 +304,7 @@ CS build, top level:
 | `test-top-cs_abort_passes` | ABORT0 in T, S1, S2 and S3, each with a channel 1 CS job queued behind | every channel 0 job aborted; every channel 1 job bit-exact | |
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
 | `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
-| `test-top-cs_soak` | the random job-queue run of `test-top-soak` on the CS build | 111 SUBMITs, 57 accepted (21 QUEUE_FULL, 33 RECORD_FULL), 57 records with none lost or repeated (8 clean and bit-exact, 38 removed, 11 stopped), 6,601 checks | |
+| `test-top-cs_soak` | the random job-queue run of `test-top-soak` on the CS build | 278 SUBMITs, 126 accepted (70 QUEUE_FULL, 82 RECORD_FULL), 126 records with none lost or repeated (1 clean and bit-exact, 107 removed, 18 stopped), 8,192 checks | |
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 129 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
 | `test-top-cs_update_start`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap`, `test-top-cs_job_end` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build, `test-top-cs_job_end` included | |
 | `test-top-cs_nine_records`, `test-top-cs_record_full`, `test-top-cs_submit_empty`, `test-top-cs_abort_load`, `test-top-cs_abort_queue`, `test-top-cs_copy_wait`, `test-top-cs_reset_copy` | the job-queue tests above in the CS build | as in the RD build (154, 94, 108, 472, 242, 46 and 40 checks; `test-top-cs_abort_queue` hit every aimed cycle in 7 tries) | |
@@ -538,7 +538,7 @@ finished, so this tree is not a release.
   UPDATE a running job that is not held. ABORT in a last pass is aimed at by
   `test-top-cs_abort_passes` (S3), and ABORT of a first load with jobs of
   the channel queued by `test-top-abort_queue` and `test-top-cs_abort_queue`.
-  The soak tests reach few clean job ends (6 and 8), because most of their
+  The soak tests reach few clean job ends (5 and 1), because most of their
   jobs are aborted inside the time CI allows. A version of the soak that
   also aimed at those two cases cut its clean, image-checked jobs to one in
   each build, and was not kept.
