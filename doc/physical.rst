@@ -719,6 +719,13 @@ with BAD_CHIRP and the test fails, which is why the gate-level runs use
      - Verilator 158 s and 1.19 GB, then the C++ 79 s with two jobs and
        0.72 GB
      - 324,952 cycles in 157 s
+   * - ``make gls-unit-out``, ``5004ae3``
+     - ``lip_out`` at ``LOG2_N = 12`` with its power path in lane and range
+       modules, 104,222 cells
+     - ``tb_out: 517 passed, 0 failed``
+     - synthesis 165 s, flattening 29 s and 1.25 GB, Verilator 70 s and
+       1.21 GB, then the C++ 64 s with one job and 1.08 GB
+     - 324,952 cycles in 70 s
    * - ``make gls-csr``, RTL of ``da9c7ac``
      - ``lip_csr`` at ``LOG2_N = 14`` from the flow's synthesis step, 16,401
        cells with 2,213 flip-flops
@@ -785,9 +792,9 @@ took up to 1.6 GB in the earlier builds and up to 3.15 GB in the
 ``make gls-unit-phgen`` ran for the first time on the RTL with one
 geometry engine, on the RD build only, since its recipe synthesizes with
 ``make synth-rd``. The CS ``lip_phgen`` has not been run on gates.
-``make gls-unit-fft`` and ``make gls-unit-out`` have not been run again on
-``1c134d0``. Their rows are from the earlier RTL, and ``lip_out`` has changed since (the power path in
-lane and range modules, and the shared delay-line module).
+``make gls-unit-out`` ran again on the RTL of ``5004ae3``, after the power
+path moved into lane and range modules. ``make gls-unit-fft`` has not been
+run again since its row above.
 
 The first ``lip_out`` and ``lip_fft`` builds held Verilator's memory during
 the compile. The unit targets now build in two steps, as for the whole block,
@@ -814,7 +821,8 @@ three at a time with two router threads each (``PNR_CORES=2``) on six cores,
 beside test and synthesis builds held to the other two. ``route`` ran on
 the tree of commit ``17c725a``, the next five on ``269c3b9``, which adds
 only the utilization of ``phgen_cs_reduce``, and ``dce``, ``fft_stage`` and
-``phgen_cs_tiles_high`` on ``1c134d0``. Later commits change no RTL that
+``phgen_cs_tiles_high`` on ``1c134d0``, and ``phgen_geo`` on ``5cbf816``, with its input registers.
+Later commits change no RTL that
 these layouts read, since the flow leaves out checker and bind files and
 the geometry engine changes of ``lip_phgen`` leave the tile products of the
 CS multiply as they were. Every figure was printed by
@@ -921,6 +929,17 @@ CS multiply as they were. Every figure was printed by
      - 0
      - 82 min
      - 7.5 GB
+     - passed
+   * - ``phgen_geo``
+     - (none)
+     - 33,933
+     - 10
+     - 0
+     - +479.7, +1,681.0
+     - +34.5, +30.7
+     - 0
+     - 73 min
+     - 9.0 GB
      - passed
    * - ``fft_stage``
      - 10
@@ -1053,8 +1072,8 @@ Cell counts are from the flow's own synthesis step
   earlier attempt had not finished detailed routing (router at 10.8 GB).
 * ``rcmc_sum`` (31,753), whose earlier attempts were stopped or killed out
   of memory in detailed routing.
-* ``phgen_geo`` (32,311 before its input registers), ``phgen_cs_seed``
-  (34,576 before its input registers), ``phgen_cs_tiles`` (34,635),
+* ``phgen_cs_seed`` (34,576 before its input registers),
+  ``phgen_cs_tiles`` (34,635),
   ``ingest_chan`` (35,118), ``rcmc_mul`` (35,563), ``ingest_cs_chan``
   (45,837) and ``ct`` (45,917).
 * ``spmul_lane`` (35,533) and ``spmul_rd_lane`` (37,315), the
