@@ -244,7 +244,7 @@ RD build, top level:
 | `test-top-rate` | cycles per pixel, whole RD job on the scene of `test-top-point2k` (same run), read latency 100 to 250, taken while both channels collect at 4,000 Hz (channel 0 a 2,048-sample pulse every 20,833 cycles, channel 1 an 8,192-sample pulse every 83,333 cycles) | 2.415 (R, A, W, B, C, D: 0.002, 1.002, 0.001, 0.474, 0.473, 0.464); 2.389 before, with ingest idle | at most 2.8 |
 | `test-top-point2k` | every pass of the timed job against the bit-true model, A and B from copies of the work buffer that the memory model takes at the first read of passes B and C | bit-exact at A, B, C and D | |
 | `test-top-point2k` | rings, slot status words and every counter of both channels after the timed job, against the C ingest model | equal, 487 pulses on channel 0 and 122 on channel 1 beside the job, none dropped | |
-| `test-top-collect` (outside `make test`) | 1,024 x 1,024 RD point scene while both channels stream without pause, one sample per cycle apart from the header beats, read latency 100 to 250, W ready low on a random 10 % of cycles | 2,698,473 cycles, 2.573 cycles per pixel (R, A, W, B, C, D: 0.003, 1.005, 0.001, 0.571, 0.568, 0.425); each port took 2,698,471 beats in the 2,698,473 cycles; bit-exact at every pass; rings and counters equal to the C ingest model, none dropped. The same job with the digitizers idle (`+collect=0` added to `SIM_ARGS`) took 2,390,477 cycles, 2.280 (0.003, 1.005, 0.001, 0.424, 0.422, 0.424) | none |
+| `test-top-collect` (outside `make test`) | 1,024 x 1,024 RD point scene while both channels stream without pause, one sample per cycle apart from the header beats, read latency 100 to 250, W ready low on a random 10 % of cycles | 2,698,473 cycles, 2.573 cycles per pixel (R, A, W, B, C, D: 0.003, 1.005, 0.001, 0.571, 0.568, 0.425); each port took 2,698,471 beats in the 2,698,473 cycles; bit-exact at every pass; rings and counters equal to the C ingest model, none dropped. The same job with the digitizers idle (`+collect=0` added to `SIM_ARGS`) took 2,390,993 cycles, 2.280 (0.003, 1.005, 0.001, 0.424, 0.423, 0.424) | none |
 | `test-top-chain` | 1,024 x 1,024 point targets through the stream ports, shifts up to 24.05 cells, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 135.38 dB | |
 | `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.71 dB | |
 | `test-top-edge` | 512 x 512 random scene, shifts up to 54.07 cells, taps off the line start on 289 output cells and off its end on 11,036 | bit-exact at every pass | |
@@ -293,7 +293,7 @@ CS build, top level:
 | `test-top-cs_point2k` | every pass of the timed job against the bit-true model, after the job | bit-exact at T, S1, S2 and S3 | |
 | `test-top-cs_point2k` | rings, slot status words and every counter of both channels after the timed job, against the C ingest model | equal, 404 pulses on channel 0 and 104 on channel 1 beside the job, none dropped | |
 | `test-top-cs_random2k` | cycles per pixel, whole CS job, ingest idle | 1.991 | at most 2.8 |
-| `test-top-cs_collect` (outside `make test`) | 1,024 x 1,024 CS point scene while both channels stream without pause as in `test-top-collect` | 2,177,017 cycles, 2.076 cycles per pixel (T, S1, S2, S3: 0.002, 0.583, 1.008, 0.483); channel 0 took 2,176,484 beats and channel 1 2,176,949 in the 2,177,017 cycles; bit-exact at every pass; rings and counters equal to the C ingest model, none dropped. The same job with the digitizers idle (`+collect=0` added to `SIM_ARGS`) took 2,078,282 cycles, 1.982 (0.002, 0.504, 1.005, 0.471) | none |
+| `test-top-cs_collect` (outside `make test`) | 1,024 x 1,024 CS point scene while both channels stream without pause as in `test-top-collect` | 2,177,017 cycles, 2.076 cycles per pixel (T, S1, S2, S3: 0.002, 0.583, 1.008, 0.483); channel 0 took 2,176,484 beats and channel 1 2,176,949 in the 2,177,017 cycles; bit-exact at every pass; rings and counters equal to the C ingest model, none dropped. The same job with the digitizers idle (`+collect=0` added to `SIM_ARGS`) took 2,078,298 cycles, 1.982 (0.002, 0.504, 1.005, 0.471) | none |
 | `test-top-cs_chain` | 1,024 x 1,024 squinted point targets through the stream ports, every pass compared | bit-exact at T, S1 (aux buffer and Doppler centroid sums), S2 and S3; SQNR 135.51 dB | |
 | `test-top-cs_preload` | 512 x 512 random scene, centroid 1.45 PRF, every pass compared | bit-exact | |
 | `test-top-cs_update` | 512 x 512 CS job (scene centroid 2,900 Hz, 1.45 PRF) held after S1; firmware estimates the centroid from the job's Doppler centroid results with ambiguity number 1 and gives it to UPDATE, and the model makes the same estimate from its own sums | estimate 2,906.4 Hz; bit-exact at T, S1, S2 and S3; SQNR 133.72 dB | |
@@ -545,7 +545,7 @@ finished, so this tree is not a release.
   each build, and was not kept.
 - With both digitizers streaming without pause at one sample per cycle
   (`make test-top-collect`, outside `make test`), passes B and C of the RD
-  build take 0.571 and 0.568 cycles per pixel against 0.424 and 0.422 with
+  build take 0.571 and 0.568 cycles per pixel against 0.424 and 0.423 with
   ingest idle, and the whole 1,024 x 1,024 job 2.573 against 2.280. In the
   CS build (`make test-top-cs_collect`) S1 takes 0.583 against 0.504. The
   plan's budget leaves the passes about 0.75 W beats per cycle beside
