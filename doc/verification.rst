@@ -401,7 +401,7 @@ top-level testbenches.
        field bits
 
 A test that misses a cycle it aims at fails, and every test in the table
-passes in the ``.ci/run`` of commit ``2ff6055``. ``job_end`` and
+passes in the ``.ci/run`` of commit ``83682a2``. ``job_end`` and
 ``cs_job_end`` once failed on the ``record_per_job`` assertion of
 ``lip_seq_chk``, whose record model
 did not let a job that ends in the request cycle of a SUBMIT free its slot,
@@ -773,8 +773,8 @@ The table above is from an earlier run with every simulation instrumented,
 before the job-queue change added cover points and lines. CI's own
 configuration, with plain top-level testbenches and
 ``test-top-cov-abort_reads`` instrumented, ran end to end in the eight-core
-``.ci/run`` of commit ``2ff6055``: 97 of 97 cover points, 4,338 of 4,347
-lines and 1,765 of 1,765 branches. The nine lines it never ran are
+``.ci/run`` of commit ``83682a2``: 99 of 99 cover points, 4,351 of 4,360
+lines and 1,753 of 1,753 branches. The nine lines it never ran are
 listed in the README's known issues.
 
 Top-level tests in the run, all passed: ``abort_reads``, ``read_error``,

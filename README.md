@@ -182,10 +182,14 @@ cores (`taskset -c 0,1`) on an otherwise idle eight-core machine, passed in
 5,454 s (91 minutes), 180.3 CPU minutes. The same run on all eight cores of
 the idle machine passed in 1,569 s (26 minutes, commit `c71fa66`, whose
 checked content is the same, as the later commits change only the README
-and `doc/`). The last `.ci/run`, of commit `2ff6055` with the soak
-tests and the merged multiply lane, passed in 1,786 s on all eight cores
-while a layout and a synthesis timing run shared the machine, and has not
-been timed on two cores. `make ci` prints a line `ci part <name>: <wall> s wall, <user>
+and `doc/`). The last `.ci/run`, of commit `83682a2`, whose checked
+content is that of this tree, passed in 1,526 s on all eight cores while
+two layouts, gate-level runs and other simulations shared the machine. Its
+parts took, in wall seconds and CPU minutes: builds 313 and 21.9, elaboration
+checks 218 and 2.4, unit tests 606 and 7.0, proofs 671 and 7.6, top-level
+tests 1,171 and 56.1, planted-bug rows 1,205 and 29.7, all checks together
+1,208 and 102.7, the whole run 1,526 and about 125. It has not been timed on
+two cores, where its CPU time alone needs at least 63 minutes. `make ci` prints a line `ci part <name>: <wall> s wall, <user>
 s user, <sys> s sys` as each part ends, and every top-level test prints the
 same figures for itself. The parts of the checks make overlap in time, so
 only their CPU times add up.
@@ -438,8 +442,8 @@ in its run on commit `c71fa66`, before the sequencer and accumulator
 harnesses changed).
 
 Coverage (`make coverage`, in CI, `doc/verification.rst`): the `.ci/run`
-of commit `2ff6055` printed 4,338 of 4,347 lines (99.8 %), 1,765 of 1,765
-branches and 97 of 97 cover points from CI's own instrumented run, after the
+of commit `83682a2` printed 4,351 of 4,360 lines (99.8 %), 1,753 of 1,753
+branches and 99 of 99 cover points from CI's own instrumented run, after the
 listed exclusions. The lines never run are two in `lip_seq` and seven in
 `lip_phgen` (see the known issues).
 
@@ -482,13 +486,11 @@ finished, so this tree is not a release.
   gls-unit-out`, 517 checks). `lip_fft` passed `make gls-unit-fft` on an
   earlier tree and has not been run again, and the CS `lip_phgen` has not
   been run on gates (see `doc/physical.rst`).
-- CI time on two cores is 91 minutes (5,454 s on an otherwise idle
-  machine, see "CI time"), 54 s over the 90 aimed at and inside the
-  120-minute limit. The parts that cost most are the top-level tests
-  (74.6 CPU minutes, 45.3 of them the five long runs) and the planted-bug
-  rows (43.1). The two soak tests were added after that measurement and
-  took 191 CPU seconds together in the last run, so a two-core run is now
-  likely a few minutes longer. It has not been measured again.
+- CI time on two cores was last measured at 91 minutes (5,454 s on an
+  otherwise idle machine, see "CI time"), 54 s over the 90 aimed at and
+  inside the 120-minute limit. The last `.ci/run` (commit `83682a2`) took
+  1,526 s and about 125 CPU minutes on eight shared cores and has not been
+  timed on two cores.
 - Coverage. CI's instrumented run leaves nine lines unrun. Line 63 of
   `lip_seq.sv` is the `default` arm of `next_pass`, whose other arms are
   excluded because Verilator 5.052 leaves the counter of a case arm that
