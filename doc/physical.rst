@@ -821,7 +821,8 @@ three at a time with two router threads each (``PNR_CORES=2``) on six cores,
 beside test and synthesis builds held to the other two. ``route`` ran on
 the tree of commit ``17c725a``, the next five on ``269c3b9``, which adds
 only the utilization of ``phgen_cs_reduce``, and ``dce``, ``fft_stage`` and
-``phgen_cs_tiles_high`` on ``1c134d0``, and ``phgen_geo`` on ``5cbf816``, with its input registers.
+``phgen_cs_tiles_high`` on ``1c134d0``, ``phgen_geo`` on ``5cbf816``, with its input registers, and
+``rcmc_sum`` on ``5004ae3``.
 Later commits change no RTL that
 these layouts read, since the flow leaves out checker and bind files and
 the geometry engine changes of ``lip_phgen`` leave the tile products of the
@@ -929,6 +930,17 @@ CS multiply as they were. Every figure was printed by
      - 0
      - 82 min
      - 7.5 GB
+     - passed
+   * - ``rcmc_sum``
+     - (none)
+     - 30,850
+     - 0
+     - 0
+     - +774.3, +1,480.7
+     - +85.4, +50.3
+     - 0
+     - 78 min
+     - 7.7 GB
      - passed
    * - ``phgen_geo``
      - (none)
@@ -1063,15 +1075,14 @@ Not laid out
 ~~~~~~~~~~~~
 
 The following have no layout under the current constraints, for lack of
-machine time. A layout of 30,000 to 46,000 cells takes one to two hours
-and 6 to 11 GB beside other work, and three fit in the machine at once.
+machine time. A layout of 30,000 to 46,000 cells takes 70 to 110 minutes
+and 7.5 to 11 GB beside other work, and two fit in the machine at once with
+builds beside them.
 Cell counts are from the flow's own synthesis step
 (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
 * ``seq`` (34,925 cells, the slot parameter sets in a RAM), whose one
   earlier attempt had not finished detailed routing (router at 10.8 GB).
-* ``rcmc_sum`` (31,753), whose earlier attempts were stopped or killed out
-  of memory in detailed routing.
 * ``phgen_cs_seed`` (34,576 before its input registers),
   ``phgen_cs_tiles`` (34,635),
   ``ingest_chan`` (35,118), ``rcmc_mul`` (35,563), ``ingest_cs_chan``

@@ -400,6 +400,7 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 | `dce` | 10 | 27,970 | 22 | 8 | +1,365.5, +1,709.9 ps | +42.9, +12.6 ps | 0 | 103 min | 8.2 GB | passed |
 | `phgen_cs_tiles_high` | (none) | 31,510 | 0 | 0 | +411.6, +1,267.4 ps | +82.0, +52.5 ps | 0 | 82 min | 7.5 GB | passed |
 | `fft_stage` | 10 | 33,907 | 85 | 2 | +431.0, +1,030.7 ps | +59.8, +16.3 ps | 0 | 111 min | 9.2 GB | passed |
+| `rcmc_sum` | (none) | 30,850 | 0 | 0 | +774.3, +1,480.7 ps | +85.4, +50.3 ps | 0 | 78 min | 7.7 GB | passed |
 | `phgen_geo` | (none) | 33,933 | 10 | 0 | +479.7, +1,681.0 ps | +34.5, +30.7 ps | 0 | 73 min | 9.0 GB | passed |
 
 Under the earlier virtual-clock port constraints `route`, `csr` and `axi`
@@ -455,10 +456,10 @@ current constraints, and the gate-level runs on the final RTL) is not
 finished, so this tree is not a release.
 
 - Layout. `route`, `csr`, `axi`, `phgen_cs_reduce`, `out_power_range`,
-  `out_power_lane`, `dce`, `phgen_cs_tiles_high`, `fft_stage` and
-  `phgen_geo` have passing layouts under the current constraints. The other
-  units and parts of both builds have none yet, for lack of machine time:
-  `seq`, `ct`, `rcmc_sum`, `rcmc_mul`, `phgen_cs_seed`, `phgen_cs_tiles`,
+  `out_power_lane`, `dce`, `phgen_cs_tiles_high`, `rcmc_sum`, `fft_stage`
+  and `phgen_geo` have passing layouts under the current constraints. The
+  other units and parts of both builds have none yet, for lack of machine
+  time: `seq`, `ct`, `rcmc_mul`, `phgen_cs_seed`, `phgen_cs_tiles`,
   `ingest_chan`, `ingest_cs_chan`, `spmul_lane` and `spmul_rd_lane`
   (31,000 to 46,000 cells each, see `doc/physical.rst`). A layout of that
   size takes 80 to 110 minutes and 7.5 to 9.2 GB here beside other work,
