@@ -7,11 +7,14 @@ failure each (ordinary operation, limits and errors and mode changes, and
 budgets), and kept only faults they could show with a failing case. A second
 reading of the plan found three more cases (R1 to R3). The later change that
 keeps the queue's parameter sets in a RAM and stops the loss of completion
-records was reviewed in the same way, which gave DR14 to DR18.
+records was reviewed in the same way, which gave DR14 to DR18, and a read
+of the whole tree before release against the requirements and the interface
+specification gave DR19 to DR22.
 
 Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. Tests are named by their
-make target and are all part of ``make test``. Proofs are named as
+make target and are part of ``make test`` unless the row says
+otherwise. Proofs are named as
 ``make formal`` prints them, and assertions by their label in the bound
 checker, which runs in every simulation that builds the unit.
 
@@ -270,3 +273,46 @@ checker, which runs in every simulation that builds the unit.
        the ``seq_interlock`` proof of ``make formal``. The tries that aim
        at the grant cycle run the pass before it on memory timing restarted
        from one seed, which the README lists as a known issue.
+
+   * - DR19
+     - The geometry engines were replicated so that 256-sample lines run
+       without a wait (four in the RD ``lip_phgen``, three of about 120,000
+       cells in the CS one), far more than segments of 1,024 samples and up
+       need.
+     - minor
+     - One engine per build, the fewest that keeps pass C and S2 at full rate
+       from 1,024 range samples with the shortest valid-cell count. Smaller
+       jobs stay bit-exact and may wait on geometry.
+     - ``test-phgen`` (zero cycles waited at N_r = 1,024 in pass C with
+       N_c = 512 and in S2, waits at 256 printed), and ``make synth-rd`` and
+       ``make synth-cs`` with ``SYNTH_UNITS=phgen SYNTH_TIMING=units`` for
+       the cells
+   * - DR20
+     - The CS engine's ``log2_np`` input ran through the centroid and bin
+       arithmetic of ``lip_phgen_geo`` into its multiplier operand, 448.7 ps
+       over 3.0 ns under the port budget.
+     - major
+     - The engines register the bin and job words in the cycle after
+       ``start``, and every bin takes exactly 214 cycles.
+     - ``make synth-phgen`` and ``make synth-phgen-cs`` (no negative slack,
+       no exception), ``a_done_from_start`` in ``lip_phgen_geo_chk``, and
+       ``test-phgen`` (a pass C whose groups mix bins with S saturated)
+   * - DR21
+     - Every rate figure was taken with ingest idle, although in service a
+       job runs while both digitizers collect and ingest has priority on the
+       memory port.
+     - major
+     - None needed in the RTL at the collection rate. At full-rate ingest
+       passes B, C and S1 slow down, which the README lists.
+     - ``test-top-rate`` and ``test-top-cs_point2k`` (both channels at the
+       4,000 Hz collection rate, rings compared with the ingest model), and
+       ``make test-top-collect`` and ``make test-top-cs_collect`` (both
+       channels without pause, outside ``make test``)
+   * - DR22
+     - No top-level test aimed ABORT at a first load while further jobs of
+       the same channel were queued, whose record order the specification
+       gives.
+     - minor
+     - The tests below. The design matched the specification.
+     - ``test-top-abort_queue`` and ``test-top-cs_abort_queue``
+
