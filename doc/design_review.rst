@@ -313,6 +313,7 @@ checker, which runs in every simulation that builds the unit.
        the same channel were queued, whose record order the specification
        gives.
      - minor
-     - The tests below. The design matched the specification.
+     - A test of the case in each build. The design already matched the
+       specification.
      - ``test-top-abort_queue`` and ``test-top-cs_abort_queue``
 
