@@ -822,7 +822,9 @@ beside test and synthesis builds held to the other two. ``route`` ran on
 the tree of commit ``17c725a``, the next five on ``269c3b9``, which adds
 only the utilization of ``phgen_cs_reduce``, and ``dce``, ``fft_stage`` and
 ``phgen_cs_tiles_high`` on ``1c134d0``, ``phgen_geo`` on ``5cbf816``, with its input registers, and
-``rcmc_sum`` on ``5004ae3``.
+``rcmc_sum`` on ``5004ae3`` and ``phgen_cs_seed``, with its input
+registers, on ``ef672dc``. ``phgen_cs_seed`` needed four detailed-routing
+passes from 11,649 violations and was the slowest of the round.
 Later commits change no RTL that
 these layouts read, since the flow leaves out checker and bind files and
 the geometry engine changes of ``lip_phgen`` leave the tile products of the
@@ -952,6 +954,17 @@ CS multiply as they were. Every figure was printed by
      - 0
      - 73 min
      - 9.0 GB
+     - passed
+   * - ``phgen_cs_seed``
+     - (none)
+     - 38,286
+     - 0
+     - 0
+     - +748.9, +1,411.0
+     - +50.5, +37.6
+     - 0
+     - 134 min
+     - 11.6 GB
      - passed
    * - ``fft_stage``
      - 10
@@ -1083,8 +1096,7 @@ Cell counts are from the flow's own synthesis step
 
 * ``seq`` (34,925 cells, the slot parameter sets in a RAM), whose one
   earlier attempt had not finished detailed routing (router at 10.8 GB).
-* ``phgen_cs_seed`` (34,576 before its input registers),
-  ``phgen_cs_tiles`` (34,635),
+* ``phgen_cs_tiles`` (34,635),
   ``ingest_chan`` (35,118), ``rcmc_mul`` (35,563), ``ingest_cs_chan``
   (45,837) and ``ct`` (45,917).
 * ``spmul_lane`` (35,533) and ``spmul_rd_lane`` (37,315), the

@@ -402,6 +402,7 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 | `fft_stage` | 10 | 33,907 | 85 | 2 | +431.0, +1,030.7 ps | +59.8, +16.3 ps | 0 | 111 min | 9.2 GB | passed |
 | `rcmc_sum` | (none) | 30,850 | 0 | 0 | +774.3, +1,480.7 ps | +85.4, +50.3 ps | 0 | 78 min | 7.7 GB | passed |
 | `phgen_geo` | (none) | 33,933 | 10 | 0 | +479.7, +1,681.0 ps | +34.5, +30.7 ps | 0 | 73 min | 9.0 GB | passed |
+| `phgen_cs_seed` | (none) | 38,286 | 0 | 0 | +748.9, +1,411.0 ps | +50.5, +37.6 ps | 0 | 134 min | 11.6 GB | passed |
 
 Under the earlier virtual-clock port constraints `route`, `csr` and `axi`
 needed 168, 3,204 and 4,133 hold buffers. The 522 left in `axi` all sit on
@@ -456,13 +457,13 @@ current constraints, and the gate-level runs on the final RTL) is not
 finished, so this tree is not a release.
 
 - Layout. `route`, `csr`, `axi`, `phgen_cs_reduce`, `out_power_range`,
-  `out_power_lane`, `dce`, `phgen_cs_tiles_high`, `rcmc_sum`, `fft_stage`
-  and `phgen_geo` have passing layouts under the current constraints. The
-  other units and parts of both builds have none yet, for lack of machine
-  time: `seq`, `ct`, `rcmc_mul`, `phgen_cs_seed`, `phgen_cs_tiles`,
+  `out_power_lane`, `dce`, `phgen_cs_tiles_high`, `rcmc_sum`, `fft_stage`,
+  `phgen_geo` and `phgen_cs_seed` have passing layouts under the current
+  constraints. The other units and parts of both builds have none yet, for
+  lack of machine time: `seq`, `ct`, `rcmc_mul`, `phgen_cs_tiles`,
   `ingest_chan`, `ingest_cs_chan`, `spmul_lane` and `spmul_rd_lane`
   (31,000 to 46,000 cells each, see `doc/physical.rst`). A layout of that
-  size takes 80 to 110 minutes and 7.5 to 9.2 GB here beside other work,
+  size takes 70 to 135 minutes and 7.5 to 11.6 GB here beside other work,
   and only two fit in the machine at once with builds beside them.
 - Full-size synthesis. `make synth-rd` ran whole on the RTL before the
   geometry engine change, and every RD unit met 3.0 ns alone and linked.
