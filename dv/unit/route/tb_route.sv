@@ -13,6 +13,7 @@ module tb_route #(
   logic rst_n = 1'b0;
   int errors = 0;
   int checks = 0;
+  int lane_errors = 0;
 
   always #1 clk = ~clk;
 
@@ -227,19 +228,14 @@ module tb_route #(
   assign spmul_out3.eop  = 1'b0;
   assign spmul_out3.tag  = '0;
 
-  // The RD build never drives the second and third multiplier lanes
+  // Lanes two and three: never in the RD build, only in pass S2 of the CS build
   always_ff @(posedge clk) begin
     if (rst_n && BUILD == BUILD_RD && (spmul_in2.valid || spmul_in3.valid)) begin
-      errors <= errors + 1;
+      lane_errors <= lane_errors + 1;
       $display("FAIL RD build drives a CS multiplier lane");
-    end
-  end
-
-  // The CS build drives them only in pass S2
-  always_ff @(posedge clk) begin
-    if (rst_n && BUILD == BUILD_CS && pass_bus.ctl.pass != PASS_S2 &&
-        (spmul_in2.valid || spmul_in3.valid)) begin
-      errors <= errors + 1;
+    end else if (rst_n && BUILD == BUILD_CS && pass_bus.ctl.pass != PASS_S2 &&
+                 (spmul_in2.valid || spmul_in3.valid)) begin
+      lane_errors <= lane_errors + 1;
       $display("FAIL CS build drives a second or third multiplier lane outside pass S2");
     end
   end
@@ -557,8 +553,8 @@ module tb_route #(
       run_absent(PASS_S2);
       run_absent(PASS_T);
     end
-    $display("route: %0d passed, %0d failed", checks - errors, errors);
-    if (errors != 0) $fatal(1, "route failed");
+    $display("route: %0d passed, %0d failed", checks - errors, errors + lane_errors);
+    if (errors + lane_errors != 0) $fatal(1, "route failed");
     $finish;
   end
 
@@ -569,7 +565,7 @@ module tb_route #(
   ) u_watchdog (
       .clk        (clk),
       .passed     (checks - errors),
-      .failed     (errors),
+      .failed     (errors + lane_errors),
       .case_failed(1'b0)
   );
 

@@ -108,7 +108,7 @@ build. With `-k` every check runs to its verdict even after one has failed.
 A first check of a fresh clone needs none of the long runs: `make lint`, one
 unit test such as `make test-route`, and one short top-level test such as
 `make test-top-regs`. The last one builds the RD top-level testbench first,
-which took about 14 minutes on two shared cores. These targets need the
+which took about 4 minutes on two cores of a busy machine. These targets need the
 tools listed below to be installed already. `.ci/run` can install the
 missing ones, but it then goes on to run the whole of `make ci`. `JOBS`
 defaults to the number of cores that `nproc` reports, so on a shared
@@ -158,7 +158,7 @@ build and kept under a digest of the unchanged tree.
 | `make mutants` | the planted-bug table `dv/mutants/mutants.tsv` (deliberate test bugs), each row on a copy, built only in the build its line is compiled into, against its unit test with `+stop_on_fail` (`make mutant-M07` for one row). A build error or a time-out is reported as such, never as killed |
 | `make formal` | every SymbiYosys proof, one line each with its kind (unbounded, or bounded with its depth) and CPU time; `make formal-ct` and `make formal-ct-cs` run the corner-turn proofs of one build |
 | `make formal-faults` | each planted fault of `dv/formal/faults.tsv` on a copy of `rtl/`, which must make its proof fail (outside CI) |
-| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst`, merged from the data of a `COVERAGE=1` run (`make COVERAGE=1 coverage` runs `make test` instrumented first, `make coverage-report` only reports), with the exclusions in `dv/coverage/exclusions.tsv`; fails under 90 % or on a cover point never hit |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst`, merged from the data of a `COVERAGE=1` run (`make COVERAGE=1 coverage` runs `make test` instrumented first, `make coverage-report` only reports), with the exclusions in `dv/coverage/exclusions.tsv`; fails under 90 % or on a cover point never hit, so on the data of one unit test it prints that unit's figures and then fails |
 | `make test-top-large` | a 16,384-point job after a 1,024-point one, compared at every pass, outside `make test` (`LARGE_LOG2=13` for 8,192 points) |
 | `make test-top-collect`, `make test-top-cs_collect` | a 1,024 x 1,024 job of each build while both digitizers stream without pause, printing the cycles of each pass, outside `make test` |
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
@@ -176,7 +176,8 @@ flow through `FLOW_HOME`, which must name the `flow` folder of
 OpenROAD-flow-scripts. `.ci/run` installs the system tools and every Python
 module that the scripts in `tools/` and `dv/` import, for the `python3` that
 make will call, and stops with a message on a tool that no package provides
-(slang, SymbiYosys, yices and bitwuzla) or on a Verilator older than 5.052.
+(`verilator_coverage`, slang, SymbiYosys, `yosys-abc`, yices and bitwuzla),
+on a Yosys without `read_slang` or on a Verilator older than 5.052.
 
 ### CI time
 
@@ -504,7 +505,8 @@ finished, so this tree is not a release.
   `lip_seq_slots.sv` is the `default` arm of the copy and load engine's
   state register, and lines 22 to 29 of `lip_phgen_cs_mul.sv` are a
   constant function that sizes the two tile groups at elaboration. None of
-  them has an exclusion row. Each row of `dv/coverage/exclusions.tsv` names
+  them has an exclusion row, although they are of the kinds that the
+  exclusion rules of `doc/verification.rst` name, so they count as unrun. Each row of `dv/coverage/exclusions.tsv` names
   the first line of its range, and the report stops when that line has
   moved.
 - Coverage in CI counts the unit tests and one instrumented top-level test
