@@ -182,7 +182,8 @@ values are written Q.f below, with f fraction bits.
    * - 5, 6
      - PHASE0
      - Q32.32
-     - 2 R_0 / lambda, cycles, with R_0 the slant range of range cell 0
+     - 2 R_0 / lambda, cycles, with R_0 the slant range of range cell 0,
+       whose echo begins at raw sample 0 of a pulse
    * - 7, 8
      - PHASE1
      - Q32.32
@@ -213,6 +214,11 @@ values are written Q.f below, with f fraction bits.
      - W = 1 / (4a), samples^2 per cycle (CS build)
    * - 21 to 31
      - reserved
+
+Firmware rounds each value to the nearest word, ties upward, as the C model's
+encoder does (``dv/model/lip_geometry.c``). A centroid that rounds to +1/2 is
+written as DC_FRAC = -1/2 with m one larger, so DC_FRAC stays in range.
+DC_AMBIG is read from bits 7:0 only, and the block ignores its bits 31:8.
      -
      - written 0
 
@@ -718,7 +724,10 @@ Take a C-band geometry with lambda = 0.0555 m, V = 7,100 m/s, PRF = 1,700 Hz,
 f_s = 60 MHz (dr = 2.498 m), R_0 = 850 km, N_r = N_p = 1,024, a chirp of
 N_c = 512 samples and 30 MHz (a = 2^-11), a centroid of 3.25 PRF
 (nu_c = 0.25, M = 3) with D_ref taken there, and R_ref at cell 512. The words
-are
+are below. PHASE0 is the word that the model's encoder gives from a float64
+wavelength, two units above the exactly rounded 0x01D362E6A171024E. The
+block takes the word as written, so both are valid inputs, and the values
+that follow are those of the word in the table.
 
 .. list-table::
    :header-rows: 1

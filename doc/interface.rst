@@ -128,7 +128,9 @@ Ring and slot status
 --------------------
 
 Each channel writes a raw ring of 2^``LOG2_SLOTS`` slots at
-``CHn_RING_BASE``. Pulse count c goes to slot s = c mod 2^``LOG2_SLOTS``. In
+``CHn_RING_BASE``. Pulse count c goes to slot s = c mod 2^``LOG2_SLOTS``.
+Firmware must choose a ring that holds a whole segment, 2^``LOG2_SLOTS`` at
+least N_p, because SUBMIT does not compare the two. In
 the RD build the slot is at ``CHn_RING_BASE + s * N_r * 4``, one 32-bit raw
 sample per cell (the CS layout follows below). After every
 write of the slot's samples has its B response, the channel writes the slot's
@@ -699,7 +701,8 @@ first failing check gives the reason:
        formats take any looks from 1 to 8 per axis)
    * - BAD_ALIGN
      - 5
-     - every base is 64-byte aligned, OUT_STRIDE is a multiple of 64 and at
+     - every base of the job, including one that its mode does not use, is
+       64-byte aligned, OUT_STRIDE is a multiple of 64 and at
        least floor((N_p - L_sa) / LOOKS_AZ) * e, with e = 8 for SLC, 4 for
        power binary32 and 2 for power uint16
    * - RELEASED
@@ -1078,7 +1081,8 @@ ABORTED. The other channel's jobs and both ingest channels go on.
 The removed jobs end at once, in submission order, so their records come ahead
 of the record of an active job that the same ABORT stops. READ_ERR and
 WRITE_ERR are set for every kind of error response the job received up to its
-record, and ERR_RESP and the address belong to the first. ABORTED is set when
+record, and ERR_RESP (the AXI response code as received, 2 for SLVERR or 3 for DECERR)
+and the address belong to the first. ABORTED is set when
 ABORT stopped the job, also when an error response arrived in the same
 cycle.
 

@@ -237,6 +237,21 @@
 #define LIP_REG_JOB_GEO(i)        (0x180u + 4u * (i))
 #define LIP_JOB_GEO_COUNT         32u
 
+/* Geometry words (JOB_GEO index, low word of a 64-bit value) */
+#define LIP_JOB_GEO_CHIRP_A       0u
+#define LIP_JOB_GEO_BETA          2u
+#define LIP_JOB_GEO_DC_FRAC       3u
+#define LIP_JOB_GEO_DC_AMBIG      4u
+#define LIP_JOB_GEO_DC_AMBIG_MASK 0x000000FFu
+#define LIP_JOB_GEO_PHASE0        5u
+#define LIP_JOB_GEO_PHASE1        7u
+#define LIP_JOB_GEO_CELL0         9u
+#define LIP_JOB_GEO_CS_EREF       11u
+#define LIP_JOB_GEO_CS_SREF       13u
+#define LIP_JOB_GEO_CS_CELLREF    15u
+#define LIP_JOB_GEO_CS_G          17u
+#define LIP_JOB_GEO_CS_W          19u
+
 #define LIP_JOB_CTRL_TAG_SHIFT        0
 #define LIP_JOB_CTRL_TAG_MASK         0x0000FFFFu
 #define LIP_JOB_CTRL_CHANNEL_SHIFT    16

@@ -2,7 +2,23 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "lip_cs.h"
+#include "lip_phase.h"
 #include "lip_regs.h"
+
+/* The header's geometry indices are those of the model */
+_Static_assert(LIP_JOB_GEO_CHIRP_A == LIP_GEO_CHIRP_A, "CHIRP_A index");
+_Static_assert(LIP_JOB_GEO_BETA == LIP_GEO_BETA, "BETA index");
+_Static_assert(LIP_JOB_GEO_DC_FRAC == LIP_GEO_DC_FRAC, "DC_FRAC index");
+_Static_assert(LIP_JOB_GEO_DC_AMBIG == LIP_GEO_DC_AMBIG, "DC_AMBIG index");
+_Static_assert(LIP_JOB_GEO_PHASE0 == LIP_GEO_PHASE0, "PHASE0 index");
+_Static_assert(LIP_JOB_GEO_PHASE1 == LIP_GEO_PHASE1, "PHASE1 index");
+_Static_assert(LIP_JOB_GEO_CELL0 == LIP_GEO_CELL0, "CELL0 index");
+_Static_assert(LIP_JOB_GEO_CS_EREF == LIP_GEO_CS_EREF, "CS_EREF index");
+_Static_assert(LIP_JOB_GEO_CS_SREF == LIP_GEO_CS_SREF, "CS_SREF index");
+_Static_assert(LIP_JOB_GEO_CS_CELLREF == LIP_GEO_CS_CELLREF, "CS_CELLREF index");
+_Static_assert(LIP_JOB_GEO_CS_G == LIP_GEO_CS_G, "CS_G index");
+_Static_assert(LIP_JOB_GEO_CS_W == LIP_GEO_CS_W, "CS_W index");
 
 /* A shift of -1 marks a field that the header gives as a mask only */
 struct entry {
