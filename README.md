@@ -564,6 +564,9 @@ finished, so this tree is not a release.
   (W beats follow AW order). This has not been looked into in the RTL. At
   the sample rate of collection the timed 2,048 x 2,048 jobs stay at 2.415
   (RD) and 1.995 (CS) cycles per pixel, within the 2.8 required.
+- SUBMIT does not check that the channel's ring holds the whole segment
+  (2^`LOG2_SLOTS` at least N_p). `doc/interface.rst` makes this a rule for
+  firmware, and no test runs a job on a shorter ring.
 - The read value of the write-only registers (`CMD`, `DONE_POP`) is not
   given by the interface specification, so `test-top-regmap` checks only
   their addresses.
