@@ -977,6 +977,94 @@ CS multiply as they were. Every figure was printed by
      - 111 min
      - 9.2 GB
      - passed
+   * - ``spmul_lane``
+     - (none)
+     - 35,864
+     - 4
+     - 0
+     - +473.5, +1,088.7
+     - +31.3, +17.9
+     - 0
+     - 62 min
+     - 9.5 GB
+     - passed
+   * - ``phgen_cs_tiles``
+     - (none)
+     - 35,937
+     - 42
+     - 0
+     - +332.0, +1,223.4
+     - +88.2, +55.1
+     - 0
+     - 76 min
+     - 8.6 GB
+     - passed
+   * - ``seq``
+     - 14
+     - 35,964
+     - 0
+     - 2
+     - +73.8, +1,141.7
+     - +53.7, +8.3
+     - 0
+     - 129 min
+     - 9.7 GB
+     - passed
+   * - ``rcmc_mul``
+     - (none)
+     - 36,084
+     - 0
+     - 0
+     - +370.6, +1,268.8
+     - +100.0, +49.5
+     - 0
+     - 80 min
+     - 8.3 GB
+     - passed
+   * - ``ingest_chan``
+     - 10
+     - 37,825
+     - 481
+     - 8
+     - +915.9, +1,519.4
+     - +46.3, +27.7
+     - 0
+     - 103 min
+     - 11.2 GB
+     - passed
+   * - ``ingest_cs_chan``
+     - 10
+     - 48,100
+     - 220
+     - 16
+     - +923.8, +1,522.2
+     - +31.2, +17.7
+     - 0
+     - 101 min
+     - 15.2 GB
+     - passed
+   * - ``ct``
+     - 10
+     - 54,488
+     - 3,971
+     - 40
+     - +818.8, +1,425.6
+     - +51.7, +22.3
+     - 0
+     - 175 min
+     - 19.6 GB
+     - passed
+
+``ingest_chan``, ``phgen_cs_tiles`` and ``rcmc_mul`` ran together with
+``seq`` on the tree of ``69cdf34`` (``rcmc_mul`` on ``580f078``, which
+changes no RTL), four layouts and a full ``make synth`` on eight cores with
+a swap file. That ``seq`` run was lost when the machine stopped. ``seq``,
+``ct`` and ``spmul_lane`` then ran together on ``d9a8b29`` and
+``ingest_cs_chan`` on ``0f27e50``, the tree with eight-beat ingest bursts.
+``ingest_chan`` has not been run on that RTL. ``ct`` needed 3,971 hold
+buffers. We have not looked into why; the 522 of ``axi`` sit on its
+register-file macro pins and ``ct`` has 40 macros, which may be the same
+cause but is not confirmed. ``spmul_rd_lane`` has not been laid out.
 
 ``phgen_cs_reduce`` first stopped in pin placement at 45 % utilization. Its
 3,151 ports need a die perimeter of 303 µm and 45 % gives 263 µm, so it
@@ -1087,20 +1175,15 @@ machine out of memory.
 Not laid out
 ~~~~~~~~~~~~
 
-The following have no layout under the current constraints, for lack of
-machine time. A layout of 30,000 to 46,000 cells takes 70 to 110 minutes
-and 7.5 to 11 GB beside other work, and two fit in the machine at once with
-builds beside them.
+The following have no layout under the current constraints.
 Cell counts are from the flow's own synthesis step
 (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
-* ``seq`` (34,925 cells, the slot parameter sets in a RAM), whose one
-  earlier attempt had not finished detailed routing (router at 10.8 GB).
-* ``phgen_cs_tiles`` (34,635),
-  ``ingest_chan`` (35,118), ``rcmc_mul`` (35,563), ``ingest_cs_chan``
-  (45,837) and ``ct`` (45,917).
-* ``spmul_lane`` (35,533) and ``spmul_rd_lane`` (37,315), the
-  two settings of the one multiply lane of ``lip_spmul``.
+* ``spmul_rd_lane`` (37,315), the RD setting of the one multiply lane of
+  ``lip_spmul``, for lack of machine time. Its CS setting ``spmul_lane``
+  passed.
+* ``ingest_chan`` on the RTL with eight-beat ingest bursts. Its passing
+  layout is from the RTL before that change.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   each above 100,000 cells at every size (246,660, 371,075, 315,509 and
   101,500 cells in ``make synth-rd SYNTH_LOG2_N=8``). Their parts above
