@@ -33,9 +33,10 @@ proofs. Two harnesses changed after that commit. The sequencer harness takes
 its pass order from ``lip_seq_program_chk``, and the accumulator harness its
 launch line from ``lip_out_power_line_chk``, each shared with the bound
 checker. The three ``seq_*`` proofs and ``out_power`` passed on the changed
-harnesses in ``make formal`` of the ``.ci/run`` of commit ``2ff6055``, which
-the README gives under "CI time", but their CPU times below are those of
-``c71fa66`` and have not been measured again.
+harnesses in ``make formal`` of the ``.ci/run`` of commit ``2ff6055`` and
+again in that of commit ``83682a2``, which the README gives under "CI time",
+but their CPU times below are those of ``c71fa66`` and have not been
+measured again.
 
 .. list-table::
    :header-rows: 1

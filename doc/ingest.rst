@@ -342,5 +342,7 @@ has changed since.
 The test fails below 0.99 beats per cycle. Each channel has a write slave of
 its own in this test, so with W ready 40 % of cycles a channel has about 0.4
 W beats per cycle against the 1/8 it needs. At the top level both channels
-share the W channel with the passes, and no test measures a pass rate while
-both digitizers stream (see the README's known issues).
+share the W channel with the passes. ``test-top-collect`` and
+``test-top-cs_collect`` (outside ``make test``) time a whole job while both
+digitizers stream without pause, and the README gives their pass rates and
+the slowdown of the passes beside full-rate ingest.

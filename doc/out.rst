@@ -165,5 +165,7 @@ last launch and that no accumulator read meets a write in flight.
 Every case passed in a run of ``make test-out`` on the RTL of commit
 ``c71fa66``, which printed the rates above. Since then only the checker has
 changed (``lip_out_power_chk`` takes its launch lines from
-``lip_out_power_line_chk``), and the test passed again in the ``.ci/run`` of
-commit ``2ff6055`` that the README gives under "CI time".
+``lip_out_power_line_chk``). The test passed again in the ``.ci/run`` of
+commit ``2ff6055`` and in that of commit ``83682a2``, which the README gives
+under "CI time", and a run of ``make test-out`` on the RTL of commit
+``69cdf34`` printed the same rates (517 checks).

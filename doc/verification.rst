@@ -614,8 +614,9 @@ the load's own cycle on the fourth (the second aimed at it, after 2 cycles
 early; 125 checks), and ``abort_load`` and ``cs_abort_load`` every offset
 from -1 to 28 on the first try after one calibration try.
 
-``abort_queue`` and ``cs_abort_queue`` were added after that CI run and
-were run alone with the seeds of ``dv/top/top.mk``. In ``abort_queue``
+``abort_queue`` and ``cs_abort_queue`` were added after the runs on
+``c71fa66``, and the figures below come from runs of each alone with the
+seeds of ``dv/top/top.mk``. In ``abort_queue``
 the load of J0 is granted 23 cycles after the last memory response of A,
 and in ``cs_abort_queue`` 4 cycles after it. The first try of each lands
 inside the load (8 and 27 cycles after G), and every later try hits the
