@@ -148,3 +148,7 @@ under QUIESCE, and the same reference queues as the formal harness without
 its size limits. It runs in this test and in every top-level test. The
 ``axi_route`` and ``axi_order`` proofs are described under Memory port in the
 formal proofs note.
+
+On the RTL of commit ``69cdf34`` ``make test-axi`` passed 32,796 checks in
+96,353 cycles, with 7,600 write bursts, 2,280 reads and 1,006 write and 999
+read error responses.

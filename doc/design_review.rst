@@ -18,6 +18,12 @@ otherwise. Proofs are named as
 ``make formal`` prints them, and assertions by their label in the bound
 checker, which runs in every simulation that builds the unit.
 
+Every test and proof named in the table passed in the ``.ci/run`` of commit
+``83682a2`` that the README gives under "CI time". The collection runs
+(``test-top-collect`` and ``test-top-cs_collect``) and the synthesis runs of
+DR19 and DR20 are outside CI, and the README and the physical notes give the
+runs behind their figures.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 30 27

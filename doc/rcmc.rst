@@ -150,3 +150,10 @@ The checker ``lip_rcmc_chk`` asserts the handshakes, the framing of both
 streams, and that the shift words and the data lines carry the same tags in
 the same order. It is part of the RD top-level build, so it runs in every
 RD top-level test.
+
+On the RTL of commit ``69cdf34`` ``make test-rcmc`` passed 278,036 checks
+and printed 2.0000 samples per cycle in and out on back-to-back groups.
+``test-top-chain``, ``test-top-preload`` and ``test-top-edge`` passed on the
+same RTL, bit-exact at every pass and with the shifts and SQNR that the
+README gives. ``test-top-saturate`` was not run again after the ``.ci/run``
+of commit ``83682a2``.

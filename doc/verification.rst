@@ -62,6 +62,11 @@ Testbenches
    * - ``test-route``
      - ``lip_route``, every pass type
      - lane and order rules of the testbench
+   * - ``test-model``
+     - the C reference model itself, its bit-true and float64 paths in both
+       builds and the scene generator
+     - worked examples of the specification, and NumPy's own float64 chains
+       with their own interpolation and phases
    * - ``test-top-*``
      - ``lip_top`` with memory, digitizer and firmware models
      - C model at every pass boundary (step flag), float64 path for SQNR and
@@ -620,12 +625,16 @@ seeds of ``dv/top/top.mk``. In ``abort_queue``
 the load of J0 is granted 23 cycles after the last memory response of A,
 and in ``cs_abort_queue`` 4 cycles after it. The first try of each lands
 inside the load (8 and 27 cycles after G), and every later try hits the
-cycle it aims at, so the RD test takes 8 tries and 310 checks in 1,461,485
-cycles and 62.0 s of CPU time, and the CS test 7 tries and 242 checks in
-1,095,738 cycles and 45.5 s. When the aim was taken from the last write
-response of A's output pass on free-running memory timing, the end of A
-moved by at least 13 cycles between tries, and a first version of the test
-missed G + 27 and G + 28 three times each.
+cycle it aims at, so the RD test takes 8 tries and 310 checks, and the CS
+test 7 tries and 242 checks. Those runs were made on the RTL before the
+change to one geometry engine per build, where the RD test took 1,461,485
+cycles and the CS test 1,095,738. On the RTL of commit ``69cdf34``
+``make test-top-abort_queue`` printed the same tries, offsets and 310 checks
+in 1,628,201 cycles, and the cycles of the CS test were not taken again.
+When the aim was taken from the last write response of A's output pass on
+free-running memory timing, the end of A moved by at least 13 cycles between
+tries, and a first version of the test missed G + 27 and G + 28 three times
+each.
 
 No top-level test hits ``seq_submit_after_reset``, an accepted SUBMIT whose
 access phase is the first cycle after reset. Reset clears the staging bank
