@@ -575,7 +575,9 @@ compared, not the buffers of the earlier passes. The pulses of aborted jobs
 still waiting in the digitizer are dropped, so the next live segment of the
 channel follows as a gap or a resynchronization, and firmware moves the
 floor up to that segment when aborted jobs have left it too far behind for
-the ring. The run lasts ``+soak_cycles`` cycles of random requests, with no
+the ring. With the seed of ``dv/top/top.mk`` the RD run prints 0 floor
+writes, so it does not reach that recovery, and the count of the CS run has
+not been looked at. The run lasts ``+soak_cycles`` cycles of random requests, with no
 new SUBMIT in the last third, and then every job is run to its end and every
 record read. The test fails if its seed did not reach QUEUE_FULL,
 RECORD_FULL, each kind of UPDATE result, ABORT of both channels, a hold, and
