@@ -62,6 +62,11 @@ Testbenches
    * - ``test-route``
      - ``lip_route``, every pass type
      - lane and order rules of the testbench
+   * - ``test-model``
+     - the C reference model itself, its bit-true and float64 paths in both
+       builds and the scene generator
+     - worked examples of the specification, and NumPy's own float64 chains
+       with their own interpolation and phases
    * - ``test-top-*``
      - ``lip_top`` with memory, digitizer and firmware models
      - C model at every pass boundary (step flag), float64 path for SQNR and
@@ -570,7 +575,9 @@ compared, not the buffers of the earlier passes. The pulses of aborted jobs
 still waiting in the digitizer are dropped, so the next live segment of the
 channel follows as a gap or a resynchronization, and firmware moves the
 floor up to that segment when aborted jobs have left it too far behind for
-the ring. The run lasts ``+soak_cycles`` cycles of random requests, with no
+the ring. With the seed of ``dv/top/top.mk`` the RD run prints 0 floor
+writes, so it does not reach that recovery, and the count of the CS run has
+not been looked at. The run lasts ``+soak_cycles`` cycles of random requests, with no
 new SUBMIT in the last third, and then every job is run to its end and every
 record read. The test fails if its seed did not reach QUEUE_FULL,
 RECORD_FULL, each kind of UPDATE result, ABORT of both channels, a hold, and
@@ -614,17 +621,22 @@ the load's own cycle on the fourth (the second aimed at it, after 2 cycles
 early; 125 checks), and ``abort_load`` and ``cs_abort_load`` every offset
 from -1 to 28 on the first try after one calibration try.
 
-``abort_queue`` and ``cs_abort_queue`` were added after that CI run and
-were run alone with the seeds of ``dv/top/top.mk``. In ``abort_queue``
+``abort_queue`` and ``cs_abort_queue`` were added after the runs on
+``c71fa66``, and the figures below come from runs of each alone with the
+seeds of ``dv/top/top.mk``. In ``abort_queue``
 the load of J0 is granted 23 cycles after the last memory response of A,
 and in ``cs_abort_queue`` 4 cycles after it. The first try of each lands
 inside the load (8 and 27 cycles after G), and every later try hits the
-cycle it aims at, so the RD test takes 8 tries and 310 checks in 1,461,485
-cycles and 62.0 s of CPU time, and the CS test 7 tries and 242 checks in
-1,095,738 cycles and 45.5 s. When the aim was taken from the last write
-response of A's output pass on free-running memory timing, the end of A
-moved by at least 13 cycles between tries, and a first version of the test
-missed G + 27 and G + 28 three times each.
+cycle it aims at, so the RD test takes 8 tries and 310 checks, and the CS
+test 7 tries and 242 checks. Those runs were made on the RTL before the
+change to one geometry engine per build, where the RD test took 1,461,485
+cycles and the CS test 1,095,738. On the RTL of commit ``69cdf34``
+``make test-top-abort_queue`` printed the same tries, offsets and 310 checks
+in 1,628,201 cycles, and the cycles of the CS test were not taken again.
+When the aim was taken from the last write response of A's output pass on
+free-running memory timing, the end of A moved by at least 13 cycles between
+tries, and a first version of the test missed G + 27 and G + 28 three times
+each.
 
 No top-level test hits ``seq_submit_after_reset``, an accepted SUBMIT whose
 access phase is the first cycle after reset. Reset clears the staging bank
