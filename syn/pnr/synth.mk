@@ -167,19 +167,25 @@ gls-top-chain: $(GLS_TB_BIN)
 # its own netlist from make synth-rd at the size its testbench runs. The
 # unit's RTL is left out of the build and a thin module of the same name
 # (syn/pnr/gls/lip_<unit>_gls.sv) connects the testbench's interfaces to the
-# netlist ports. Checkers and binds are left out as well.
-GLS_UNITS = fft rcmc phgen out
+# netlist ports. Checkers and binds are left out as well. A target named
+# <unit>-cs runs the same test on the CS build of the unit.
+GLS_UNITS = fft rcmc phgen out phgen-cs
 GLS_UNIT_LOG2_N_fft = 12
 GLS_UNIT_LOG2_N_out = 12
 GLS_UNIT_LOG2_N_rcmc = 14
 GLS_UNIT_LOG2_N_phgen = 14
-GLS_UNIT_INSTANCE = $(if $(filter fft,$*),fft0,$*)
-GLS_UNIT_SYNTH_DIR = $(BUILD_DIR)/synth/rd-log2n$(GLS_UNIT_LOG2_N_$*)
+GLS_UNIT_LOG2_N_phgen-cs = 14
+GLS_UNIT_BASE = $(patsubst %-cs,%,$*)
+GLS_UNIT_BUILD = $(if $(filter %-cs,$*),cs,rd)
+GLS_UNIT_INSTANCE = $(if $(filter fft,$*),fft0,$(GLS_UNIT_BASE))
+GLS_UNIT_SYNTH_DIR = $(BUILD_DIR)/synth/$(GLS_UNIT_BUILD)-log2n$(GLS_UNIT_LOG2_N_$*)
 GLS_UNIT_OPT ?= -O0
 GLS_UNIT_NAME_fft = lip_fft
 GLS_UNIT_NAME_rcmc = rcmc
 GLS_UNIT_NAME_phgen = phgen
+GLS_UNIT_NAME_phgen-cs = phgen
 GLS_UNIT_NAME_out = tb_out
+GLS_WRAPPERS = $(wildcard syn/pnr/gls/lip_*_gls.sv)
 
 GLS_UNIT_TB_fft = --top-module tb_fft -GLOG2_N=$(GLS_UNIT_LOG2_N_fft) rtl/lip_pkg.sv -f rtl/tables/files.f \
 	rtl/if/lip_stream_if.sv rtl/fft/lip_fft_pkg.sv dv/unit/fft/tb_fft.sv $(BUILD_DIR)/unit-fft/libfftref.a
@@ -194,6 +200,7 @@ GLS_UNIT_TB_phgen = --top-module tb_phgen -CFLAGS -I$(ROOT)/dv/model +incdir+dv/
 	rtl/phgen/lip_phgen_mul.sv rtl/phgen/lip_phgen_round.sv rtl/phgen/lip_phgen_sincos.sv rtl/phgen/lip_phgen_geo.sv \
 	dv/unit/phgen/tb_phgen.sv \
 	$(ROOT)/dv/unit/phgen/phgen_ref.c $(ROOT)/dv/unit/phgen/phgen_cs_ref.c $(ROOT)/dv/model/lip_fp.c
+GLS_UNIT_TB_phgen-cs = -GBUILD=1 $(GLS_UNIT_TB_phgen)
 GLS_UNIT_TB_out = --top-module tb_out --timescale 1ns/1ps rtl/lip_pkg.sv rtl/if/*.sv \
 	dv/unit/ingest/tb_axi_wr_mem.sv dv/unit/out/tb_out.sv $(ROOT)/dv/unit/out/out_ref.c
 
@@ -201,20 +208,23 @@ GLS_UNIT_TB_out = --top-module tb_out --timescale 1ns/1ps rtl/lip_pkg.sv rtl/if/
 .PRECIOUS: $(BUILD_DIR)/gls-unit-%/gates.v $(BUILD_DIR)/gls-unit-%/obj/Vtb.mk $(BUILD_DIR)/gls-unit-%/Vtb
 
 $(BUILD_DIR)/gls-unit-%/gates.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f syn/synth/*) syn/pnr/gls/unit.tcl
-	$(MAKE) --no-print-directory synth-rd SYNTH_LOG2_N=$(GLS_UNIT_LOG2_N_$*) SYNTH_JOBS=1 \
+	$(MAKE) --no-print-directory synth-$(GLS_UNIT_BUILD) SYNTH_LOG2_N=$(GLS_UNIT_LOG2_N_$*) SYNTH_JOBS=1 \
 		SYNTH_UNITS=$(GLS_UNIT_INSTANCE) SYNTH_REUSE=1 SYNTH_TIMING=0
 	@cmp -s $(GLS_UNIT_SYNTH_DIR)/unit_$(GLS_UNIT_INSTANCE).key $(GLS_UNIT_SYNTH_DIR)/unit_$(GLS_UNIT_INSTANCE).v.key \
 		|| { echo "gls-unit-$*: no netlist from the current elaboration"; exit 1; }
 	@mkdir -p $(@D)
-	GLS_DIR=$(@D) GLS_UNIT=$* GLS_INSTANCE=$(GLS_UNIT_INSTANCE) \
+	GLS_DIR=$(@D) GLS_UNIT=$(GLS_UNIT_BASE) GLS_INSTANCE=$(GLS_UNIT_INSTANCE) \
 		GLS_NETLIST=$(GLS_UNIT_SYNTH_DIR)/unit_$(GLS_UNIT_INSTANCE).v GLS_MACROS="$(GLS_MACROS)" \
 		GLS_CELL_LIBS="$(SYNTH_LIBS)" /usr/bin/time -f "gls-unit-$*: flattening took %e s, %M kB" \
 		yosys -q -l $(@D)/unit.log -c syn/pnr/gls/unit.tcl
 
-$(BUILD_DIR)/gls-unit-%/obj/Vtb.mk: $(BUILD_DIR)/gls-unit-%/gates.v syn/pnr/gls/lip_%_gls.sv syn/pnr/gls/lip_gls_size_check.sv
+# Every wrapper is a prerequisite, because the CS target shares the wrapper
+# of its RD unit and a pattern cannot name it
+$(BUILD_DIR)/gls-unit-%/obj/Vtb.mk: $(BUILD_DIR)/gls-unit-%/gates.v $(GLS_WRAPPERS) syn/pnr/gls/lip_gls_size_check.sv
 	/usr/bin/time -f "gls-unit-$*: Verilator took %e s, %M kB" $(VERILATOR) $(GLS_TB_VFLAGS) \
-		-CFLAGS $(GLS_UNIT_OPT) -DGLS_UNIT_LOG2_N=$(GLS_UNIT_LOG2_N_$*) -Mdir $(@D) --prefix Vtb -o ../Vtb \
-		$(GLS_MACROS) $(BUILD_DIR)/gls-unit-$*/gates.v $(GLS_UNIT_TB_$*) syn/pnr/gls/lip_$*_gls.sv \
+		-CFLAGS $(GLS_UNIT_OPT) -DGLS_UNIT_LOG2_N=$(GLS_UNIT_LOG2_N_$*) -DGLS_UNIT_BUILD=$(if $(filter cs,$(GLS_UNIT_BUILD)),1,0) \
+		-Mdir $(@D) --prefix Vtb -o ../Vtb \
+		$(GLS_MACROS) $(BUILD_DIR)/gls-unit-$*/gates.v $(GLS_UNIT_TB_$*) syn/pnr/gls/lip_$(GLS_UNIT_BASE)_gls.sv \
 		syn/pnr/gls/lip_gls_size_check.sv \
 		> $(BUILD_DIR)/gls-unit-$*/build.log
 

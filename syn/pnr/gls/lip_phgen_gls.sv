@@ -1,4 +1,4 @@
-// lip_phgen on its gate netlist from make synth-rd, for its unit testbench
+// lip_phgen on its gate netlist from make synth-rd or synth-cs, for its unit testbench
 module lip_phgen
   import lip_pkg::*;
 #(
@@ -22,8 +22,8 @@ module lip_phgen
       .NAME  ("lip_phgen"),
       .LOG2_N(LOG2_N)
   ) u_size_check ();
-  if (BUILD != BUILD_RD) begin : g_build
-    $fatal(1, "lip_phgen netlist is the RD build");
+  if (BUILD != `GLS_UNIT_BUILD) begin : g_build
+    $fatal(1, "lip_phgen netlist is of build %0d, not %0d", `GLS_UNIT_BUILD, BUILD);
   end
 
   lip_phgen_gates u_gates (
