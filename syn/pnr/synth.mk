@@ -219,9 +219,11 @@ $(BUILD_DIR)/gls-unit-%/gates.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.
 		yosys -q -l $(@D)/unit.log -c syn/pnr/gls/unit.tcl
 
 # Every wrapper is a prerequisite, because the CS target shares the wrapper
-# of its RD unit and a pattern cannot name it
+# of its RD unit and a pattern cannot name it. The simulation flags turn
+# warnings into messages only, so the $fatal of a size or build mismatch in
+# a wrapper is made an error again here.
 $(BUILD_DIR)/gls-unit-%/obj/Vtb.mk: $(BUILD_DIR)/gls-unit-%/gates.v $(GLS_WRAPPERS) syn/pnr/gls/lip_gls_size_check.sv
-	/usr/bin/time -f "gls-unit-$*: Verilator took %e s, %M kB" $(VERILATOR) $(GLS_TB_VFLAGS) \
+	/usr/bin/time -f "gls-unit-$*: Verilator took %e s, %M kB" $(VERILATOR) $(GLS_TB_VFLAGS) -Werror-USERFATAL \
 		-CFLAGS $(GLS_UNIT_OPT) -DGLS_UNIT_LOG2_N=$(GLS_UNIT_LOG2_N_$*) -DGLS_UNIT_BUILD=$(if $(filter cs,$(GLS_UNIT_BUILD)),1,0) \
 		-Mdir $(@D) --prefix Vtb -o ../Vtb \
 		$(GLS_MACROS) $(BUILD_DIR)/gls-unit-$*/gates.v $(GLS_UNIT_TB_$*) syn/pnr/gls/lip_$(GLS_UNIT_BASE)_gls.sv \
