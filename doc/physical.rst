@@ -619,7 +619,8 @@ at RTL here are checked on their own netlists by their unit tests instead.
        through passes R, A, W, B, C and D with STEP set. Memory is compared
        with the bit-true model at every pass boundary and the SQNR of the
        image against the float64 model must reach 110 dB, as on RTL
-   * - ``make gls-unit-<unit>`` for ``fft``, ``rcmc``, ``phgen`` and ``out``
+   * - ``make gls-unit-<unit>`` for ``fft``, ``rcmc``, ``phgen``,
+       ``phgen-cs`` and ``out``
      - Verilator, cells flattened onto their Liberty functions, random
        initial state
      - The unit's own test from ``dv/unit/<unit>`` against its C reference,
@@ -652,16 +653,36 @@ block again in the synthesis folder of its size, so two runs that use one
 folder (``gls-unit-fft`` and ``gls-unit-out``, or any of them and a
 ``make synth-rd`` of the same size) must not run at the same time.
 
+``make gls-unit-phgen-cs`` runs the ``lip_phgen`` testbench with ``BUILD``
+set to CS on the netlist of ``make synth-cs`` at ``LOG2_N = 14``. It shares
+the wrapper of the RD target, which also stops the elaboration if the
+testbench's ``BUILD`` is not that of the netlist. A smaller ``LOG2_N`` would
+not make this netlist smaller, because the CS part of ``lip_phgen`` takes no
+size parameter. In ``lip_phgen`` the size sets only the group counter of
+pass C, which the CS build does not have, so the test runs at the full size
+as on RTL.
+
+Under the simulation flags (``-Wno-fatal``) Verilator reports a ``$fatal``
+during elaboration as a warning and goes on, so the unit targets add
+``-Werror-USERFATAL`` to make the size and build checks stop the build. With
+a stand-in for the CS netlist that has its ports and no logic, the
+``gls-unit-phgen-cs`` recipe stops with ``lip_phgen netlist is synthesized at
+LOG2_N 12, not 14`` when the netlist size is set to 12, and with ``lip_phgen
+netlist is of build 1, not 0`` when the testbench is built for RD.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 These runs were made on the RTL of ``9ea4ea4``, before the job descriptor
 store and completion record changes to ``lip_seq`` and ``lip_csr``, except
 the rows marked final RTL, which ran on the RTL of that change, and the rows
-marked ``1c134d0``, which ran on the tree of that commit. That tree has the
-single multiply lane module of ``lip_spmul`` and the split ``lip_rcmc``.
+marked ``1c134d0`` or ``020883b``, which ran on the tree of that commit.
+The ``1c134d0`` tree has the single multiply lane module of ``lip_spmul`` and
+the split ``lip_rcmc``, and the ``020883b`` tree has the ``rtl/`` of
+``ef672dc``, with one geometry engine in each build of ``lip_phgen``.
 Times are wall times on a machine shared with layout runs and other builds,
-with our own work held to three cores, or to two for the ``1c134d0`` rows.
+with our own work held to three cores, or to two for the ``1c134d0`` and
+``020883b`` rows.
 
 The ``preload`` test at 512 by 512 passes on RTL first
 (``make test-top-preload``, which runs it at that size): 22 checks passed and
@@ -771,6 +792,30 @@ with BAD_CHIRP and the test fails, which is why the gate-level runs use
      - flattening 92 s and 2.74 GB, Verilator 451 s and 3.73 GB, then the
        C++ 315 s with one job and 2.73 GB
      - 787,710 cycles in 384 s, 28 MB
+   * - ``make gls-top-reset``, ``020883b``
+     - 239,964 gate cells in eight units and the top level, 543,695
+       flattened, the same totals as on ``1c134d0``
+     - ``lip_top gls: 294 passed, 0 failed``
+     - synthesis of the eight gate units 160 s with two jobs, split 234 s
+       and 4.37 GB, Icarus 409 s and 3.03 GB, the whole target 838 s
+     - 34 s, 1.04 GB
+   * - ``make gls-unit-fft``, ``020883b``
+     - ``lip_fft`` at ``LOG2_N = 12``, 260,464 cells (619,883 flattened)
+     - ``lip_fft: 84 passed, 0 failed``, the same checks and cycle count as
+       in the earlier ``gls-unit-fft`` row
+     - synthesis 225 s with one job, flattening 85 s and 3.05 GB, Verilator
+       261 s and 3.30 GB, then the C++ with one job and at most 1.98 GB,
+       about 180 s until every process on the machine was stopped and 73 s
+       more to finish from the objects already built
+     - 190,882 cycles in 97 s, 28 MB
+   * - ``make gls-unit-phgen-cs``, ``020883b``
+     - ``lip_phgen`` (CS, one geometry engine) at ``LOG2_N = 14``, 394,436
+       cells from ``make synth-cs`` (1,178,622 flattened)
+     - not run, because Verilator needs more than 5.5 GB for this netlist
+     - synthesis 705 s with one job and 1.53 GB, flattening 162 s and
+       4.67 GB. Verilator was stopped by our 5.5 GB limit at 5.52 GB
+       after 213 s, and with ``-fno-dfg`` at 5.56 GB after about 205 s
+     - (none)
 
 Two copies of the ``lip_csr`` testbench, each with one expectation broken,
 were run through the same recipe to confirm that the checks can fail. One
@@ -789,12 +834,19 @@ about 11 to 12 kB per cell to flatten a unit. A C++ compile job at ``-O0``
 took up to 1.6 GB in the earlier builds and up to 3.15 GB in the
 ``1c134d0`` builds, so two compile jobs can need more than 6 GB together.
 
-``make gls-unit-phgen`` ran for the first time on the RTL with one
-geometry engine, on the RD build only, since its recipe synthesizes with
-``make synth-rd``. The CS ``lip_phgen`` has not been run on gates.
-``make gls-unit-out`` ran again on the RTL of ``5004ae3``, after the power
-path moved into lane and range modules. ``make gls-unit-fft`` has not been
-run again since its row above.
+``make gls-unit-phgen`` ran on the RTL with one geometry engine, in the RD
+build. The CS ``lip_phgen`` has not been run on gates. Its testbench passes
+on RTL at the same size and build (``make test-phgen-cs`` prints ``phgen:
+1155441 passed, 0 failed`` after 514,882 cycles), but its netlist flattens to
+1,178,622 cells, almost twice the ``lip_fft`` netlist. The ``lip_fft`` and
+``lip_rcmc`` builds took 5.3 kB per flattened cell in Verilator, and the
+``lip_rcmc`` C++ job 3.75 kB, so this run should need about 6.3 GB for
+Verilator and 4.4 GB for the C++, more than we can take on a machine shared
+with three layouts. ``make gls-unit-out`` ran again on the RTL of
+``5004ae3``, after the power path moved into lane and range modules.
+``make gls-top-reset`` and ``make gls-unit-fft`` passed again on the tree of
+``020883b``, whose gate units have the cell totals of ``1c134d0``.
+``make gls-top-chain`` has not been run on that tree.
 
 The first ``lip_out`` and ``lip_fft`` builds held Verilator's memory during
 the compile. The unit targets now build in two steps, as for the whole block,
