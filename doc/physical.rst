@@ -676,13 +676,16 @@ Gate-level results
 These runs were made on the RTL of ``9ea4ea4``, before the job descriptor
 store and completion record changes to ``lip_seq`` and ``lip_csr``, except
 the rows marked final RTL, which ran on the RTL of that change, and the rows
-marked ``1c134d0`` or ``020883b``, which ran on the tree of that commit.
+marked ``1c134d0``, ``020883b`` or ``794b7e9``, which ran on the tree of
+that commit.
 The ``1c134d0`` tree has the single multiply lane module of ``lip_spmul`` and
 the split ``lip_rcmc``, and the ``020883b`` tree has the ``rtl/`` of
 ``ef672dc``, with one geometry engine in each build of ``lip_phgen``.
+``794b7e9`` differs from ``020883b`` only in the Verilator flags of the unit
+targets.
 Times are wall times on a machine shared with layout runs and other builds,
-with our own work held to three cores, or to two for the ``1c134d0`` and
-``020883b`` rows.
+with our own work held to three cores, or to two for the ``1c134d0``,
+``020883b`` and ``794b7e9`` rows.
 
 The ``preload`` test at 512 by 512 passes on RTL first
 (``make test-top-preload``, which runs it at that size): 22 checks passed and
@@ -808,6 +811,15 @@ with BAD_CHIRP and the test fails, which is why the gate-level runs use
        about 180 s until every process on the machine was stopped and 73 s
        more to finish from the objects already built
      - 190,882 cycles in 97 s, 28 MB
+   * - ``make gls-unit-phgen``, ``794b7e9``
+     - ``lip_phgen`` (RD) at ``LOG2_N = 14``, 230,577 cells (703,257
+       flattened)
+     - ``phgen: 249181 passed, 0 failed``, the same checks and cycle count
+       as in the ``5004ae3`` row
+     - synthesis 226 s with one job, flattening 64 s and 2.73 GB, Verilator
+       204 s and 3.73 GB, then the C++ 193 s with one job and 2.73 GB, the
+       whole target 1,103 s
+     - 787,710 cycles in 379 s, 28 MB
    * - ``make gls-unit-phgen-cs``, ``020883b``
      - ``lip_phgen`` (CS, one geometry engine) at ``LOG2_N = 14``, 394,436
        cells from ``make synth-cs`` (1,178,622 flattened)
@@ -835,11 +847,13 @@ took up to 1.6 GB in the earlier builds and up to 3.15 GB in the
 ``1c134d0`` builds, so two compile jobs can need more than 6 GB together.
 
 ``make gls-unit-phgen`` ran on the RTL with one geometry engine, in the RD
-build. The CS ``lip_phgen`` has not been run on gates. Its testbench passes
+build, and again on the tree of ``794b7e9`` after its recipe was shared with
+the CS target. The CS ``lip_phgen`` has not been run on gates. Its testbench passes
 on RTL at the same size and build (``make test-phgen-cs`` prints ``phgen:
 1155441 passed, 0 failed`` after 514,882 cycles), but its netlist flattens to
 1,178,622 cells, almost twice the ``lip_fft`` netlist. The ``lip_fft`` and
-``lip_rcmc`` builds took 5.3 kB per flattened cell in Verilator, and the
+``lip_rcmc`` builds and the RD ``lip_phgen`` build of ``794b7e9`` took 5.3 kB
+per flattened cell in Verilator, and the
 ``lip_rcmc`` C++ job 3.75 kB, so this run should need about 6.3 GB for
 Verilator and 4.4 GB for the C++, more than we can take on a machine shared
 with three layouts. ``make gls-unit-out`` ran again on the RTL of
