@@ -848,19 +848,19 @@ took up to 1.6 GB in the earlier builds and up to 3.15 GB in the
 
 ``make gls-unit-phgen`` ran on the RTL with one geometry engine, in the RD
 build, and again on the tree of ``794b7e9`` after its recipe was shared with
-the CS target. The CS ``lip_phgen`` has not been run on gates. Its testbench passes
-on RTL at the same size and build (``make test-phgen-cs`` prints ``phgen:
-1155441 passed, 0 failed`` after 514,882 cycles), but its netlist flattens to
-1,178,622 cells, almost twice the ``lip_fft`` netlist. The ``lip_fft`` and
-``lip_rcmc`` builds and the RD ``lip_phgen`` build of ``794b7e9`` took 5.3 kB
-per flattened cell in Verilator, and the
-``lip_rcmc`` C++ job 3.75 kB, so this run should need about 6.3 GB for
-Verilator and 4.4 GB for the C++, more than we can take on a machine shared
-with three layouts. ``make gls-unit-out`` ran again on the RTL of
-``5004ae3``, after the power path moved into lane and range modules.
-``make gls-top-reset`` and ``make gls-unit-fft`` passed again on the tree of
-``020883b``, whose gate units have the cell totals of ``1c134d0``.
-``make gls-top-chain`` has not been run on that tree.
+the CS target. The CS ``lip_phgen`` has not been run on gates. Its testbench
+passes on RTL at the same size and build (``make test-phgen-cs`` prints
+``phgen: 1155441 passed, 0 failed`` after 514,882 cycles), but its netlist
+flattens to 1,178,622 cells, almost twice the ``lip_fft`` netlist. The
+``lip_fft`` and ``lip_rcmc`` builds and the RD ``lip_phgen`` build of
+``794b7e9`` took 5.3 kB per flattened cell in Verilator, and the ``lip_rcmc``
+C++ job 3.75 kB, so this run should need about 6.3 GB for Verilator and 4.4 GB
+for the C++, more than we can take on a machine shared with three layouts.
+``make gls-unit-out`` ran again on the RTL of ``5004ae3``, after the power
+path moved into lane and range modules. ``make gls-top-reset`` and ``make
+gls-unit-fft`` passed again on the tree of ``020883b``, whose gate units have
+the cell totals of ``1c134d0``. ``make gls-top-chain`` has not been run on
+that tree.
 
 The first ``lip_out`` and ``lip_fft`` builds held Verilator's memory during
 the compile. The unit targets now build in two steps, as for the whole block,
