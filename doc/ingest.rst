@@ -62,17 +62,10 @@ a 32-byte beat. A short pulse is padded with zero beats at one beat per cycle.
 Samples beyond N_r are discarded. Every beat goes out with its address, and a
 burst descriptor leaves with the last beat of each burst.
 
-Bursts end at the slot end and at every 256-byte boundary, so they are up to
-eight beats long and never cross a 4 KB page. A slot does not start on such a
-boundary in general (ring bases are only 64-byte aligned), so its first and
-last bursts can be shorter.
-
-We keep the bursts this short because each one holds the shared W channel
-until its last beat. W beats follow AW order and ingest wins every
-arbitration, so a pass B or C block that is ready behind an ingest burst has
-to wait for all of it. The corner-turn writer holds only four blocks (16
-cycles of pass B or C output), and page-long bursts of 64 to 128 beats
-stopped the chain for 100 to 250 cycles at a time.
+Bursts end at the slot end and before every 4 KB boundary, so they are up to
+128 beats long. A slot does not start on a page boundary in general (ring
+bases are only 64-byte aligned), which is why a slot of 1 KB can take two
+bursts.
 
 Every pulse ends with one record for the writer, in pulse order. A written
 pulse or fill carries its count, its flags and its status address. A pulse
@@ -81,7 +74,7 @@ dropped for overflow carries only its count.
 Writes and status words
 -----------------------
 
-``lip_ingest_wr`` buffers 256 beats per channel (8 KB, in up to 32 bursts) and
+``lip_ingest_wr`` buffers 256 beats per channel (8 KB, so two full bursts) and
 issues an AW only when every beat of the burst is already in the buffer. Its
 W beats then follow at full rate, and a slow digitizer never holds the shared
 W channel. Each AW enters a tracker of 16 entries, and the B responses, which

@@ -6,13 +6,7 @@ package lip_ingest_pkg;
   localparam int SLOT_INDEX_W = 20;
   localparam int SLOT_OFFSET_W = SLOT_INDEX_W + LOG2_N_MAX + 2;
   localparam int FLAGS_W = 4;
-
-  // Sample bursts stay short because each one holds the shared W channel
-  // until its last beat, and the corner-turn writer behind it has only a few
-  // blocks of room. Page-long bursts slowed passes B and C by a third while
-  // both digitizers streamed.
-  localparam int BURST_BEATS = 8;
-  localparam int BURST_ADDR_W = $clog2(BURST_BEATS * BEAT_BYTES);
+  localparam int MAX_BURST = PAGE_BYTES / BEAT_BYTES;
 
   typedef logic [FLAGS_W-1:0] flags_t;
 

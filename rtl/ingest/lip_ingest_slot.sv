@@ -359,8 +359,8 @@ module lip_ingest_slot
     end
   end
 
-  // Bursts end at the slot end and every BURST_BEATS beats of address
-  assign burst_end = out_slot_last || (out_addr[BURST_ADDR_W-1:5] == '1);
+  // Bursts end at the slot end and before every 4 KB boundary
+  assign burst_end = out_slot_last || (out_addr[11:5] == '1);
   assign out_take = out_valid && beat_ready && (!burst_end || burst_ready);
   assign beat_valid = out_valid && (!burst_end || burst_ready);
   assign beat_data = out_data;

@@ -29,8 +29,8 @@ module lip_ingest_wr
     output logic        evt_write_error
 );
 
-  localparam int BEAT_DEPTH = 2 * PAGE_BYTES / BEAT_BYTES;
-  localparam int BURST_DEPTH = BEAT_DEPTH / BURST_BEATS;
+  localparam int BEAT_DEPTH = 2 * MAX_BURST;
+  localparam int BURST_DEPTH = 16;
   localparam int RECORD_DEPTH = 8;
   localparam int TRACK_DEPTH = 16;
   localparam int TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);

@@ -2,7 +2,6 @@
 // Write port rules of one ingest channel
 module lip_ingest_wr_chk
   import lip_pkg::*;
-  import lip_ingest_pkg::*;
 #(
     parameter int BEAT_COUNT_W = 9
 ) (
@@ -49,11 +48,6 @@ module lip_ingest_wr_chk
   a_burst_buffered :
   assert property (@(posedge clk) disable iff (!rst_n)
       data_addr_state |-> 32'(beat_count) >= 32'(aw_len) + 1);
-
-  // Data bursts never cross a block of BURST_BEATS beats
-  a_burst_short :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      data_addr_state |-> 32'(aw_addr[BURST_ADDR_W-1:5]) + 32'(aw_len) < 32'(BURST_BEATS));
 
   a_track_room :
   assert property (@(posedge clk) disable iff (!rst_n) track_push |-> track_ready);
