@@ -1126,8 +1126,10 @@ CS multiply as they were. Every figure was printed by
 changes no RTL), four layouts and a full ``make synth`` on eight cores with
 a swap file. That ``seq`` run was lost when the machine stopped. ``seq``,
 ``ct`` and ``spmul_lane`` then ran together on ``d9a8b29`` and
-``ingest_cs_chan`` on ``0f27e50``, the tree with eight-beat ingest bursts.
-``ingest_chan`` has not been run on that RTL. ``ct`` needed 3,971 hold
+``ingest_cs_chan`` on ``0f27e50``, a trial tree with eight-beat RD ingest
+bursts that was not kept. That change also resizes the burst descriptor
+FIFO of the writer in both builds, so ``ingest_cs_chan`` has not been laid
+out on the RTL of this tree. ``ct`` needed 3,971 hold
 buffers. We have not looked into why; the 522 of ``axi`` sit on its
 register-file macro pins and ``ct`` has 40 macros, which may be the same
 cause but is not confirmed. ``spmul_rd_lane`` has not been laid out.
@@ -1248,8 +1250,8 @@ Cell counts are from the flow's own synthesis step
 * ``spmul_rd_lane`` (37,315), the RD setting of the one multiply lane of
   ``lip_spmul``, for lack of machine time. Its CS setting ``spmul_lane``
   passed.
-* ``ingest_chan`` on the RTL with eight-beat ingest bursts. Its passing
-  layout is from the RTL before that change.
+* ``ingest_cs_chan`` on the RTL of this tree. Its passing layout is from a
+  trial RTL with a deeper burst descriptor FIFO in the ingest writer.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   each above 100,000 cells at every size (246,660, 371,075, 315,509 and
   101,500 cells in ``make synth-rd SYNTH_LOG2_N=8``). Their parts above

@@ -253,7 +253,7 @@ RD build, top level:
 | `test-top-rate` | cycles per pixel, whole RD job on the scene of `test-top-point2k` (same run), read latency 100 to 250, taken while both channels collect at 4,000 Hz (channel 0 a 2,048-sample pulse every 20,833 cycles, channel 1 an 8,192-sample pulse every 83,333 cycles) | 2.415 (R, A, W, B, C, D: 0.002, 1.002, 0.001, 0.474, 0.473, 0.464); 2.389 before, with ingest idle | at most 2.8 |
 | `test-top-point2k` | every pass of the timed job against the bit-true model, A and B from copies of the work buffer that the memory model takes at the first read of passes B and C | bit-exact at A, B, C and D | |
 | `test-top-point2k` | rings, slot status words and every counter of both channels after the timed job, against the C ingest model | equal, 487 pulses on channel 0 and 122 on channel 1 beside the job, none dropped | |
-| `test-top-collect` (outside `make test`) | 1,024 x 1,024 RD point scene while both channels stream without pause, one sample per cycle apart from the header beats, read latency 100 to 250, W ready low on a random 10 % of cycles | 2,415,492 cycles, 2.304 cycles per pixel (R, A, W, B, C, D: 0.003, 1.005, 0.001, 0.436, 0.434, 0.424); each port took 2,415,490 beats in the 2,415,492 cycles; bit-exact at every pass; rings and counters equal to the C ingest model, none dropped. The same job with the digitizers idle (`SIM_ARGS=+collect=0`) took 2,390,965 cycles, 2.280 (0.003, 1.005, 0.001, 0.424, 0.423, 0.424) | none |
+| `test-top-collect` (outside `make test`) | 1,024 x 1,024 RD point scene while both channels stream without pause, one sample per cycle apart from the header beats, read latency 100 to 250, W ready low on a random 10 % of cycles | 2,698,473 cycles, 2.573 cycles per pixel (R, A, W, B, C, D: 0.003, 1.005, 0.001, 0.571, 0.568, 0.425); each port took 2,698,471 beats in the 2,698,473 cycles; bit-exact at every pass; rings and counters equal to the C ingest model, none dropped. The same job with the digitizers idle (`+collect=0` added to `SIM_ARGS`) took 2,390,993 cycles, 2.280 (0.003, 1.005, 0.001, 0.424, 0.423, 0.424) | none |
 | `test-top-chain` | 1,024 x 1,024 point targets through the stream ports, shifts up to 24.05 cells, every pass compared | bit-exact at R, A, W, B, C, D; SQNR 135.38 dB | |
 | `test-top-preload` | 512 x 512 random scene, every pass compared | bit-exact; SQNR 131.71 dB | |
 | `test-top-edge` | 512 x 512 random scene, shifts up to 54.07 cells, taps off the line start on 289 output cells and off its end on 11,036 | bit-exact at every pass | |
@@ -472,20 +472,18 @@ finished, so this tree is not a release.
   under the current constraints, except `spmul_rd_lane` (37,315 cells, the
   RD setting of the one multiply lane of `lip_spmul`, whose CS setting
   `spmul_lane` passed), which has not been run for lack of machine time.
-  `ingest_chan` ran on the RTL before the ingest bursts were cut to eight
-  beats (a change to the burst end test and the depth of the burst
-  descriptor FIFO) and has not been run again; `ingest_cs_chan` ran on the
-  current RTL. `ct` passed with 3,971 hold buffers, which the sign-off plan
+  `ingest_cs_chan` ran on a trial RTL with eight-beat ingest bursts that
+  is not in this tree (see below) and has not been run on this RTL;
+  `ingest_chan` ran on this RTL. `ct` passed with 3,971 hold buffers, which the sign-off plan
   counts as a constraint or RTL question. It has not been looked into; the
   522 of `axi` sit on the pins of its register-file macros, and `ct` has 40
   such macros, but that is not confirmed as the cause.
 - Full-size synthesis. `make synth` (both builds) ran whole on the tree
-  of `69cdf34`, before the ingest bursts were cut to eight beats, and every
+  of `69cdf34`, whose RTL is that of this tree, and every
   unit of both builds met 3.0 ns alone and linked: RD 1,565,892 cells and
   511 macros linked, worst setup slack +448.6 ps (`lip_ct`); CS 1,403,331
   cells and 431 macros, +305.4 ps (the CS geometry engine of `lip_phgen`).
-  The unit table above still holds the earlier figures. It has not been run
-  again on the current RTL, whose only change since is in `lip_ingest`.
+  The unit table above still holds the earlier figures.
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage` only, because it takes the two twiddle tables of 256 x 32
   bits for memories.
@@ -496,9 +494,7 @@ finished, so this tree is not a release.
   here. On the RTL of `1c134d0`, whose gate units are those of this tree,
   `make gls-top-reset` passes (294 checks) and `make gls-top-chain` passes
   the `preload` job through every pass at 512 x 512 (22 checks, SQNR
-  131.71 dB, 581,301 cycles in 2,476 s). `lip_ingest`, one of their gate
-  units, has changed since (eight-beat bursts), and neither has run on it.
-  `lip_rcmc` and the RD `lip_phgen`
+  131.71 dB, 581,301 cycles in 2,476 s). `lip_rcmc` and the RD `lip_phgen`
   pass their own unit tests on their own netlists at `LOG2_N = 14` on the
   current RTL (`make gls-unit-rcmc`, 278,036 checks, `make gls-unit-phgen`,
   249,181 checks), and so does `lip_out` at `LOG2_N = 12` (`make
@@ -567,12 +563,15 @@ finished, so this tree is not a release.
   each build, and was not kept.
 - With both digitizers streaming without pause at one sample per cycle
   (`make test-top-collect`, outside `make test`), the whole 1,024 x 1,024
-  RD job takes 2.304 cycles per pixel against 2.280 with ingest idle. It
-  took 2.573 before ingest bursts were cut to eight beats, because a
-  page-long burst held the shared W channel in front of the corner-turn
-  writer. The CS figure of `make test-top-cs_collect` (S1 at 0.583 against
-  0.504 idle, 2.076 in all) is from the RTL before that change and has not
-  been measured again.
+  RD job takes 2.573 cycles per pixel against 2.280 with ingest idle, and
+  in the CS build (`make test-top-cs_collect`) S1 takes 0.583 against
+  0.504. A page-long ingest burst holds the shared W channel in front of
+  the corner-turn writer. Cutting RD ingest bursts to eight beats brought
+  the RD job to 2.304 in a trial, but the top-level ingest test's
+  `WRITE_ERRORS` expectations assume page-long bursts, so the change is not
+  in this tree. At the sample rate of collection the timed 2,048 x 2,048
+  jobs stay at 2.415 (RD) and 1.995 (CS) cycles per pixel, within the 2.8
+  required.
 - SUBMIT does not check that the channel's ring holds the whole segment
   (2^`LOG2_SLOTS` at least N_p). `doc/interface.rst` makes this a rule for
   firmware, and no test runs a job on a shorter ring.
