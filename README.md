@@ -107,12 +107,33 @@ build. With `-k` every check runs to its verdict even after one has failed.
 
 A first check of a fresh clone needs none of the long runs: `make lint`, one
 unit test such as `make test-route`, and one short top-level test such as
-`make test-top-regs`. The last one builds the RD top-level testbench first
-(`make tb`), which took 4 to 7 minutes on two cores of a busy machine. These
-targets need the tools listed below to be installed already. `.ci/run` can install the
-missing ones, but it then goes on to run the whole of `make ci`. `JOBS`
-defaults to the number of cores that `nproc` reports, so on a shared
-machine it is given explicitly (`make test-top-regs JOBS=2`).
+`make test-top-regs`. `JOBS` defaults to the number of cores that `nproc`
+reports (under `taskset`, the cores it allows), so on a shared machine it is
+given explicitly. The figures below are from one run of each command pinned
+to two cores (`taskset -c 6,7 nice -n 10`) while layouts and a synthesis
+used the other six. CPU is user plus system time, and the peak memory is
+that of the largest process.
+
+| Command | Result line | Wall | CPU | Peak memory |
+| --- | --- | --- | --- | --- |
+| `make lint` | none, make ends with status 0 | 34 s | 34 s | 0.25 GB |
+| `make test-route JOBS=2` | `route: 52 passed, 0 failed`, once per build | 23 s | 34 s | 0.30 GB |
+| `make test-top-regs JOBS=2` | `regs: 203 passed, 0 failed` | 163 s | 281 s | 0.39 GB |
+
+`make test-top-regs` builds the RD top-level testbench first (`make tb`),
+which takes all but a fraction of a second of its time. Earlier builds of
+the testbench on a busier machine took 4 to 7 minutes. Everything is built
+under `build/` (`BUILD_DIR`). A unit build writes its Verilator output to
+`build.log` in its own folder (`build/unit-route/build.log`), and a
+top-level test writes its log next to its testbench (`build/tb/regs.log`).
+
+These targets need the tools listed below to be installed already. Make
+does not check them: a missing tool stops the target with the shell's
+`command not found`, and only `.ci/run` checks the Verilator version and
+the `read_slang` of Yosys. Every make call runs `python3` while it reads the
+makefiles, to list the planted-bug rows, so Python 3 must be on the path
+even for `make lint`. `.ci/run` can install the missing ones, but it then
+goes on to run the whole of `make ci`.
 
 CI runs the suite once with `COVERAGE=1`, and the same run gives both the
 test verdicts and the coverage data. Every unit test is instrumented. The
@@ -133,11 +154,12 @@ watchdog at about four times its own cycle count and stops at its first
 failed check with `+stop_on_fail` (`STOP_ON_FAIL=1`), which the planted-bug
 runs use.
 
-Unit C++ is compiled through ccache, with the cache in `build/ccache`, so
-the Verilator runtime and the C models are compiled once for all unit builds
-and planted-bug copies. A planted-bug copy is built with `UNIT_REUSE=1`,
-which compiles the generated code in three fixed groups without the
-precompiled header, so that the groups a fault leaves unchanged come from
+Unit C++ is compiled through ccache when make finds it, with the cache in
+`build/ccache`, so the Verilator runtime and the C models are compiled once
+for all unit builds and planted-bug copies. Without ccache every object is
+compiled afresh, which costs time but changes no result. A planted-bug copy
+is built with `UNIT_REUSE=1`, which compiles the generated code in three
+fixed groups without the precompiled header, so that the groups a fault leaves unchanged come from
 the cache of an earlier row of the same build. We run ccache with no
 sloppiness and without its inode cache, so that every object is found by
 the content of its source, its headers and its command line only. An
@@ -169,13 +191,25 @@ build and kept under a digest of the unchanged tree.
 | `make gls-top-reset`, `make gls-top-chain`, `make gls-unit-<unit>` | the RD block synthesized at `LOG2_N = 9`, started from X in Icarus through reset; the `preload` test on the same netlist; the unit tests of `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` on their own netlists (`fft`, `rcmc`, `phgen`, `out`, and `phgen-cs` for the CS `lip_phgen`), outside CI |
 | `make gls-csr` | the `lip_csr` netlist from the synthesis step of `make pnr PNR_UNIT=csr`, started from X in Icarus, with every control output known after reset and one APB read (outside CI) |
 
+`JOBS` sets the parallel C++ compile of the simulation builds only. The
+other flows take their own settings:
+
+| Variable | Default | Used by |
+| --- | --- | --- |
+| `BUILD_DIR` | `build` | every target, for its outputs |
+| `JOBS` | the `nproc` count | Verilator C++ builds of unit and top-level testbenches, planted-bug rows |
+| `SYNTH_JOBS` | 4 | `make synth*`, units synthesized in parallel |
+| `GLS_JOBS` | 3 | `make gls-*`, synthesis and C++ build of the gate-level testbenches |
+| `PNR_CORES` | 2 | `make pnr*`, cores given to the OpenROAD flow |
+| `FORMAL_TIMEOUT` | 900 | `make formal`, seconds each proof may run |
+
 Tools: Verilator 5.052 or later with `verilator_coverage`, Yosys with its
 built-in slang frontend and `yosys-abc`, slang, SymbiYosys with the yices
 (`yices-smt2`) and bitwuzla solvers, eqy, Icarus Verilog, OpenSTA (`sta`),
-OpenROAD-flow-scripts with ASAP7, gcc, ccache, and Python 3 with NumPy and
-mpmath. The synthesis, layout and gate-level targets find the PDK and the
-flow through `FLOW_HOME`, which must name the `flow` folder of
-OpenROAD-flow-scripts. `.ci/run` installs the system tools and every Python
+OpenROAD-flow-scripts with ASAP7, gcc and g++, GNU make, Perl, ccache, and
+Python 3 with NumPy and mpmath. The synthesis, layout and gate-level
+targets find the PDK and the flow through `FLOW_HOME`, which must name the
+`flow` folder of OpenROAD-flow-scripts. `.ci/run` installs the system tools and every Python
 module that the scripts in `tools/` and `dv/` import, for the `python3` that
 make will call, and stops with a message on a tool that no package provides
 (`verilator_coverage`, slang, SymbiYosys, `yosys-abc`, yices and bitwuzla),
