@@ -431,11 +431,15 @@ top-level testbenches.
        channel 1 job against the model at every pass boundary
    * - ``regmap``, ``cs_regmap``
      - every register of the interface specification
-     - header address, field positions, SHIFT macros and constants against
-       the specification's tables, reset value through the APB port (also
-       against the header's own reset constants where it has one), read-only
-       registers unchanged by writes, read-write registers keep exactly their
-       field bits
+     - header address, field positions, whole field masks, SHIFT macros and
+       constants against the specification's tables, reset value through the
+       APB port (also against the reset value the header gives, from its
+       reset constants, ``LIP_BUILD_RD``/``LIP_BUILD_CS`` and
+       ``STATUS.IDLE``), read-only registers unchanged by writes, read-write
+       registers keep exactly their field bits, and every word address up to
+       0x3FC, a few beyond and the unaligned addresses inside each register
+       answer with ``pslverr`` and read 0 exactly when the tables do not list
+       them
 
 A test that misses a cycle it aims at fails, and every test in the table
 passes in the ``.ci/run`` of commit ``7137aed``. ``job_end`` and

@@ -40,6 +40,10 @@ package tb_pkg;
     input string name,
     output int value
   );
+  import "DPI-C" function int tb_reg_mask(
+    input string name,
+    output int mask
+  );
   import "DPI-C" function int tb_reg_shift(
     input string name,
     output int shift

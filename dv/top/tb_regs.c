@@ -221,6 +221,22 @@ int tb_reg_lookup(const char *name, int *address, int *lsb, int *width)
     return -1;
 }
 
+/* The whole header mask of a name, so that stray bits outside the lowest run
+   of ones, which tb_reg_lookup does not see, still show */
+int tb_reg_mask(const char *name, int *mask)
+{
+    size_t i;
+
+    for (i = 0; i < sizeof map / sizeof map[0]; i++) {
+        if (strcmp(map[i].name, name))
+            continue;
+        *mask = (int)map[i].mask;
+        return 0;
+    }
+    fprintf(stderr, "tb_reg_mask: %s is not in the register header\n", name);
+    return -1;
+}
+
 /* The SHIFT macro of a field, which must be the lowest bit of its mask */
 int tb_reg_shift(const char *name, int *shift)
 {

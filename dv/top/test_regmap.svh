@@ -253,6 +253,39 @@ function automatic string header_reset_name(string name);
   endcase
 endfunction
 
+// Reset value of a register as the header gives it, from a reset constant or,
+// for BUILD and STATUS, from the header's field positions and values. Returns
+// 0 when the header says nothing about the register's reset value.
+function automatic bit header_reset(string name, output logic [31:0] value);
+  int constant;
+  value = 0;
+  if (header_reset_name(name) != "") begin
+    if (tb_reg_constant(header_reset_name(name), constant) != 0) begin
+      check(0, $sformatf("register header has no reset value of %s", name));
+      return 0;
+    end
+    value = constant;
+    return 1;
+  end
+  case (name)
+    // The build's own code in BUILD.BUILD and the default LOG2_N of 14
+    "BUILD": begin
+      if (tb_reg_constant(Build ? "BUILD_CS" : "BUILD_RD", constant) != 0) begin
+        check(0, "register header has no LIP_BUILD_RD or LIP_BUILD_CS");
+        return 0;
+      end
+      value = put("BUILD.BUILD", constant) | put("BUILD.LOG2_N", 14);
+      return 1;
+    end
+    // Nothing outstanding on the memory port, nothing else set
+    "STATUS": begin
+      value = put("STATUS.IDLE", 1);
+      return 1;
+    end
+    default: return 0;
+  endcase
+endfunction
+
 task test_regmap();
   tb_map_row_t rows[$];
   tb_map_field_t fields[$];
@@ -287,6 +320,18 @@ task test_regmap();
           "header field %s at bit %0d, %0d wide, specified at bit %0d, %0d wide", fields[i].name,
           lsb, width, fields[i].lsb, fields[i].width));
 
+    // The whole mask, so that stray bits above the field show too
+    begin
+      int mask;
+      logic [31:0] specified;
+      specified = (fields[i].width >= 32 ? 32'hFFFF_FFFF : (32'd1 << fields[i].width) - 1)
+          << fields[i].lsb;
+      if (tb_reg_mask(fields[i].name, mask) != 0)
+        check(0, $sformatf("register header has no mask of %s", fields[i].name));
+      else
+        check_equal(unsigned'(mask), specified, {"header mask of ", fields[i].name});
+    end
+
     // The header's SHIFT, where it has one, against the specified bit
     if (tb_reg_shift(fields[i].name, lsb) == 0)
       check(lsb == fields[i].lsb, $sformatf("header SHIFT of %s is %0d, specified bit %0d",
@@ -301,18 +346,51 @@ task test_regmap();
     check_equal(seen, constants[i].value, {"header LIP_", constants[i].name});
   end
 
+  // Reset values that the header gives against the specification
+  foreach (rows[i]) begin
+    logic [31:0] header_value;
+    if (header_reset(rows[i].name, header_value))
+      check_equal(header_value, rows[i].reset_value, {"header reset value of ", rows[i].name});
+  end
+
   // Every register at its header address: reset value, no error
   foreach (rows[i]) begin
+    logic [31:0] header_value;
     address = reg_addr(rows[i].name);
     apb.transfer(0, 16'(address), 32'h0, 4'h0, value, error);
     check(!error, $sformatf("pslverr on reading %s", rows[i].name));
     if (rows[i].access != RegWo) check_equal(value, rows[i].reset_value, {rows[i].name, " reset"});
-    if (header_reset_name(rows[i].name) != "") begin
-      int header_value;
-      if (tb_reg_constant(header_reset_name(rows[i].name), header_value) != 0)
-        check(0, $sformatf("register header has no reset value of %s", rows[i].name));
-      else
-        check_equal(value, header_value, {rows[i].name, " reset against the header"});
+    if (header_reset(rows[i].name, header_value))
+      check_equal(value, header_value, {rows[i].name, " reset against the header"});
+  end
+
+  // The whole address space: the listed registers and nothing else. Every
+  // word address up to 0x3FC and a few beyond, and the unaligned addresses
+  // inside every register, complete with pslverr and read 0 unless listed.
+  begin
+    bit listed[int];
+    int addresses[$];
+    foreach (rows[i]) begin
+      check(!listed.exists(rows[i].address), $sformatf(
+            "two registers at 0x%03h in the specification table", rows[i].address));
+      listed[rows[i].address] = 1;
+    end
+    for (int a = 0; a < 'h400; a += 4) addresses.push_back(a);
+    addresses.push_back('h400);
+    addresses.push_back('h0800);
+    addresses.push_back('h1000);
+    addresses.push_back('h8000);
+    addresses.push_back('hFFFC);
+    foreach (rows[i])
+      for (int b = 1; b < 4; b++) addresses.push_back(rows[i].address + b);
+    foreach (addresses[i]) begin
+      apb.transfer(0, 16'(addresses[i]), 32'h0, 4'h0, value, error);
+      if (listed.exists(addresses[i])) begin
+        check(!error, $sformatf("pslverr on reading listed 0x%04h", addresses[i]));
+      end else begin
+        check(error, $sformatf("read of unlisted 0x%04h without pslverr", addresses[i]));
+        check_equal(value, 0, $sformatf("read of unlisted 0x%04h", addresses[i]));
+      end
     end
   end
 
