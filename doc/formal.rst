@@ -31,12 +31,10 @@ The table gives the lines that ``make -j2 formal`` printed on commit
 ``c9baa0e``, on two cores of a machine whose other cores ran layouts and
 simulations (load average about 35 on eight cores). All 19 proofs passed in
 1129 s of wall time and 459 s of CPU time, 327 s of it for the ten
-corner-turn proofs. The same target on the commit before the memory port
-proofs became unbounded, run on the same machine at the same time, took
-1156 s of wall time and 468 s of CPU time. Within these two runs
-``axi_route`` took 30 s of wall time against 43 s for the earlier PDR proof,
-and ``axi_order`` 41 s against 71 s for the earlier bounded proof at depth
-10. Wall times depend on the load, so the CPU times are the better guide.
+corner-turn proofs. Wall times depend on the load, so the CPU times are the
+better guide. The proved units differ from the release RTL only in one line
+of ``lip_seq`` (the non-finite count), and all 19 proofs passed again in the
+``.ci/run`` of commit ``7137aed`` that the README gives under "CI time".
 
 .. list-table::
    :header-rows: 1
@@ -233,14 +231,14 @@ idle checks included.
      - 36, short of the end
 
 With a free environment the cost of each BMC step climbs steeply once the
-writes of a pass begin. At N_r = 8, S1 and S2 end at cycles 50 and 54. On
-the shared machine S1 took 134 s of CPU time to reach cycle 39, and S2,
+writes of a pass begin. At N_r = 8, S1 and S2 end at cycles 50 and 54. S1
+took 134 s of CPU time to reach cycle 39, and S2,
 even with the write side of the idle check left out, 112 s to reach cycle
 48, each further step costing more than the last. At N_r = 4 both end
 by cycle 40. S1 at N_r = 4 has a single group of its transposing mode, so
 the WCB never refills a word there. ``pass_s1_wide`` therefore keeps S1 at
 N_r = 8, where the second group refills the words of the first, bounded at
-36 cycles as before. Its write, refill and ordering checks hold over those
+36 cycles. Its write, refill and ordering checks hold over those
 cycles, but its end-of-pass check is not reached.
 
 We also ran PDR (``abc pdr``) by hand on the whole property set of pass A. Within
@@ -394,9 +392,9 @@ is ever lost or duplicated:
 - SUBMIT is refused when QUEUE_COUNT plus DONE_COUNT is 16 or more in its
   request cycle, and RECORD_FULL is given only then.
 
-Since the proof covers every reachable state, it includes the case that
-used to lose a record: eight jobs queued, SUBMIT in the cycle the active job
-ends and ABORT of both channels, which ends nine jobs in one cycle. It also
+Since the proof covers every reachable state, it includes nine endings in
+one cycle: eight jobs queued, SUBMIT in the cycle the active job ends and
+ABORT of both channels. It also
 covers a full queue with eight records left unread. The proof is by
 k-induction at depth 10 (``smtbmc yices``). Two further assertions make the
 induction go through, and they are proved with the rest: the active job's
@@ -423,7 +421,7 @@ The RAM contents are cut to free values in both unbounded proofs (yosys
 The active bank therefore gets no data check here. ``lip_seq_chk`` compares
 the bank with the slot's rows at every pass start in simulation.
 
-``seq_queue`` is the earlier watched-job proof, bounded at 16 cycles
+``seq_queue`` is a watched-job proof, bounded at 16 cycles
 (``abc bmc3``). Two jobs are watched, the one with tag 1 and a later one
 with tag 2. Every other job carries tag 0 or 3. The design never reads a
 tag, so this loses nothing. The harness asserts:
@@ -497,7 +495,7 @@ address two bits.
 Reset is asserted in the first cycle and again in any later cycle the solver
 picks, so it can fall in the middle of a burst, with beats held in the skid
 buffers and responses owed. The memory is reset together with the block, as
-the port note requires, so the harness drops whatever the memory owed and
+the interface specification requires under Reset, so the harness drops whatever the memory owed and
 starts its reference queues again. No flip-flop of ``lip_axi`` has an
 initial value in the proof, so even the first reset starts from an arbitrary
 state.
@@ -592,17 +590,16 @@ Planted faults
 
 Each of these proofs was run against a copy of the RTL with one deliberate
 test bug (rows F11 to F13 and F15 to F27 of ``dv/formal/faults.tsv``, run by
-``make formal-faults``). The bugs are never part of the product. The steps
-of F11 and F15 to F21 are those of a run of ``make formal-faults`` on the RTL
-of commit ``c71fa66``, in which every row was caught. The memory port rows
-(F12, F13 and F22 to F27) were run on the unbounded harness of commit
-``f377ebc`` and every one was caught. The base case of k-induction finds the
-shortest counterexample, so their steps are exact. No run of
-``make formal-faults`` on the sequencer harness since it took its pass
-order from ``lip_seq_program_chk`` is recorded, so these steps are those of
-the earlier harness. PDR finds a counterexample of its
-own length, so F18 and F19 may fail at another step, and F18 failed at step
-23 in an earlier run.
+``make formal-faults``). The bugs are never part of the product. The job
+queue rows (F11 and F15 to F21) were caught, at the steps given, in a run of
+``make formal-faults`` on commit ``c71fa66``. That harness kept its own pass
+order, where the shipped one takes it from ``lip_seq_program_chk``, and
+these rows have not been run on the shipped harness. PDR finds a
+counterexample of its own length, so F18 and F19 may fail at another step
+(F18 has also failed at step 23). The memory port rows (F12, F13 and F22 to
+F27) were run on the unbounded harness of commit ``f377ebc``, which is the
+shipped one, and every one was caught. The base case of k-induction finds
+the shortest counterexample, so their steps are exact.
 
 .. list-table::
    :header-rows: 1
@@ -716,16 +713,16 @@ with ``STOP_ON_FAIL=1``. F15, F17, F18, F19, F20 and F21 stop it on the
 concurrent form of the rule (``record_count_exact``, ``copy_length``,
 ``no_copy_during_load``, ``load_after_update_copy``, ``start_after_load``
 and ``next_pass_within_bound``), and F16 stops it on a check of the
-testbench, the reason of a refused SUBMIT. F18 needs the unit test's case of
-a load asked for in the cycle after a SUBMIT's request cycle, and passed the
-unit test before that case was added.
+testbench, the reason of a refused SUBMIT. F18 is caught only by the unit
+test's case of a load asked for in the cycle after a SUBMIT's request
+cycle.
 
 Range-look accumulator
 ----------------------
 
 ``lip_out_power`` sums the range looks of detected power across lines in a
-1R1W RAM with one word per azimuth group (the interface note of ``lip_out``
-describes the path). A launch whose cell does not start its range group reads
+1R1W RAM with one word per azimuth group (the ``lip_out`` unit note
+describes the path under Power path). A launch whose cell does not start its range group reads
 the group's word at the azimuth stage, and a launch whose group goes on into
 the next line writes the word at the sum stage, 10 cycles later
 (``RAM_RD_LAT`` + 2 ``FP_ADD_LAT``). The RAM returns an undefined word when a
@@ -777,9 +774,10 @@ The rule therefore rests on ``a_launch_spacing`` in simulation.
 Two runs show that the proof can fail. Both were made on copies and are
 deliberate test bugs, never part of the design. The first is row F14 of
 ``dv/formal/faults.tsv``, which ``make formal-faults`` runs. The second
-changes only a harness parameter and was run by hand. Both results below
-predate the move of the harness's launch line into
-``lip_out_power_line_chk``.
+changes only a harness parameter and was run by hand. Both were run on a
+form of the harness that kept its own launch line, where the shipped one
+uses ``lip_out_power_line_chk``, and were not repeated on the shipped
+harness.
 
 .. list-table::
    :header-rows: 1

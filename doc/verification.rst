@@ -249,12 +249,9 @@ the index is selected in a separate ``assign``, because Verilator folds the
 assign into the property. In the checkers we select the element into a signal
 marked ``/* verilator public_flat_rd */`` and assert on that signal, as
 ``a_order`` in ``lip_fifo_chk`` and ``a_wcb_refill`` and ``a_wcb_drain`` in
-``lip_ct_chk`` do. The ingest beat FIFOs alone used to copy 16 KB per time
-step this way, and the sampled state of the RD testbench went from about
-36 KB to about 5 KB. Over the first 1.5 million cycles of ``point2k`` and
-``cs_point2k``, each run beside the earlier build on a heavily loaded machine,
-this gave 4 to 5 % more cycles per second of wall time and 8 % more per second
-of CPU time.
+``lip_ct_chk`` do. This keeps the sampled state of the RD testbench at about
+5 KB a time step. Indexed inside the properties, the ingest beat FIFOs alone
+would copy 16 KB.
 
 Plain builds of the top-level testbench compile Verilator's slow code (model
 construction and the first settle) at ``-O0`` and the per-cycle code at
@@ -438,12 +435,8 @@ top-level testbenches.
        field bits
 
 A test that misses a cycle it aims at fails, and every test in the table
-passes in the ``.ci/run`` of commit ``7137aed``. ``job_end`` and
-``cs_job_end`` once failed on the ``record_per_job`` assertion of
-``lip_seq_chk``, whose record model
-did not let a job that ends in the request cycle of a SUBMIT free its slot,
-as the meeting-point table requires. The model was corrected and both pass
-with their checks unchanged. In
+passed in the ``.ci/run`` of commit ``7137aed`` that the README gives under
+"CI time". In
 ``write_meet`` the memory model holds AW low from the AR of the first read
 that gets SLVERR until that read's first R beat is taken. Both digitizers
 stream at one sample per cycle, so ingest and corner-turn bursts are queued
@@ -454,9 +447,9 @@ response, the test fails.
 The ``CH0_RELEASE`` write reaches ``lip_seq`` a few cycles after its APB
 access phase, and the hit counter moves two cycles after that, while STATUS
 can already read HELD. ``release_raw_end`` therefore reads the counter only
-after the held job has ended. A trace of the RD run showed the write on
+after the held job has ended. A trace of the RD run shows the write on
 ``release_wr`` in the cycle before the pending flag drops, which is the raw
-pass completion, and both builds hit it on the second try and again on the
+pass completion. Both builds hit it on the second try and again on the
 third (``release_raw_end`` and ``cs_release_raw_end`` on the RTL of commit
 ``c71fa66``).
 
@@ -506,13 +499,9 @@ boundary with STEP set.
 With the seeds of ``dv/top/top.mk``, each target run alone,
 ``pass_write_error`` passed 68 checks, ``cs_pass_write_error`` 65,
 ``flagged_slots`` 38 and ``cs_flagged_slots`` 39, each in 7 to 22 s of CPU
-time. ``nonfinite`` and ``cs_nonfinite`` first failed: every pass matched
-the model, but DONE_NONFINITE read 12,672 and 11,232 where the model counts
-25,344 (the whole image) and 21,744, and 18,432 and 5,136 against 36,864
-and 6,528 in the CS build. ``lip_out`` reports the number of non-finite
-samples in each cycle (0 to 2) and ``lip_seq`` added the number of set bits
-of that count, so a cycle with two such samples counted one. ``lip_seq``
-now adds the count itself.
+time. DONE_NONFINITE read 25,344 (the whole image) and 21,744 in
+``nonfinite`` and 36,864 and 6,528 in ``cs_nonfinite``, equal to the
+model's counts.
 
 Job queue
 ---------
@@ -663,7 +652,7 @@ channel follows as a gap or a resynchronization, and firmware moves the
 floor up to that segment when aborted jobs have left it too far behind for
 the ring. With the seed of ``dv/top/top.mk`` the RD run prints 0 floor
 writes, so it does not reach that recovery, and the count of the CS run has
-not been looked at. The run lasts ``+soak_cycles`` cycles of random requests, with no
+not been checked. The run lasts ``+soak_cycles`` cycles of random requests, with no
 new SUBMIT in the last third, and then every job is run to its end and every
 record read. The test fails if its seed did not reach QUEUE_FULL,
 RECORD_FULL, each kind of UPDATE result, ABORT of both channels, a hold, and
@@ -679,50 +668,46 @@ clean with a matching image, 107 removed and 18 stopped by 35 ABORTs, with
 up to 16 records waiting. It passed 8,192 checks in 2,003,033 cycles and
 54 s of CPU time. No SUBMIT met a job end in either run.
 
-Since the geometry engine change, pass C of a 256 x 256 job waits on
-geometry, so jobs end more slowly. On that RTL the RD seed no longer reached
-RECORD_FULL (82 SUBMIT, none refused for record space), so a lazy spell, in
-which records are left unread, now always submits in bursts up to the full
-queue. Longer lazy spells alone did not reach it. The burst rule cut the
-clean jobs of ``cs_soak`` from 5 to 1, and the image checks of clean jobs
-rest on the other top-level tests more than on the soak.
+Pass C of a 256 x 256 job waits on geometry (see Streams between units in
+the design notes), so these jobs end slowly and records pile up slowly. A lazy
+spell, in which records are left unread, therefore always submits in bursts
+up to the full queue, because longer lazy spells alone do not reach
+RECORD_FULL. The bursts leave few clean jobs (5 in ``soak`` and 1 in
+``cs_soak``), so the image checks of clean jobs rest on the other top-level
+tests more than on the soak.
 
-Every one of these tests passes in both builds in the CI run that the README
-gives under "CI time". The tries and check counts below were printed again
-on the RTL of commit ``c71fa66``, with the seeds in ``dv/top/top.mk``, by
-every RD test of the table and by ``cs_update_grant``, ``cs_nine_records``
-and ``cs_abort_load``. ``cs_update_grant``
-failed its last check until the tries aimed at the load's own cycle ran the
-pass before on restarted memory timing. The end of S2 is set by its
-pipeline, whose last line still passes its cells past the valid ones after
-these are written, so the distance from the last memory response of S2 to
-the load of S3 followed the memory's random timing (6 to 29 cycles in eight
-tries with seed 76) while the distance from the load grant of S2 to the
-cycle the load of S3 was asked for stayed at 67,289 cycles, and the eight
-tries landed between 27 cycles before and 16 after the load. It now
-measures 13 cycles early on its first try aimed at the load and hits the
-load's own cycle on the second (113 checks). ``nine_records`` and
-``cs_nine_records`` reach the job end on the third try, ``update_grant``
-the load's own cycle on the fourth (the second aimed at it, after 2 cycles
-early; 125 checks), and ``abort_load`` and ``cs_abort_load`` every offset
-from -1 to 28 on the first try after one calibration try.
+Every one of these tests passed in both builds in the ``.ci/run`` of commit
+``7137aed``. The tries and check counts below were printed on the RTL of
+commit ``c71fa66``, with the seeds in ``dv/top/top.mk``, by every RD test of
+the table and by ``cs_update_grant``, ``cs_nine_records`` and
+``cs_abort_load``, and were not printed again on the release RTL.
 
-``abort_queue`` and ``cs_abort_queue`` were added after the runs on
-``c71fa66``, and the figures below come from runs of each alone with the
-seeds of ``dv/top/top.mk``. In ``abort_queue``
-the load of J0 is granted 23 cycles after the last memory response of A,
-and in ``cs_abort_queue`` 4 cycles after it. The first try of each lands
-inside the load (8 and 27 cycles after G), and every later try hits the
-cycle it aims at, so the RD test takes 8 tries and 310 checks, and the CS
-test 7 tries and 242 checks. Those runs were made on the RTL before the
-change to one geometry engine per build, where the RD test took 1,461,485
-cycles and the CS test 1,095,738. On the RTL of commit ``69cdf34``
-``make test-top-abort_queue`` printed the same tries, offsets and 310 checks
-in 1,628,201 cycles, and the cycles of the CS test were not taken again.
-When the aim was taken from the last write response of A's output pass on
-free-running memory timing, the end of A moved by at least 13 cycles between
-tries, and a first version of the test missed G + 27 and G + 28 three times
-each.
+The tries of ``update_grant`` and ``cs_update_grant`` that are aimed at the
+load's own cycle run the pass before it on restarted memory timing. The end
+of S2 is set by its pipeline, whose last line still passes its cells past
+the valid ones after these are written. On free-running timing the distance
+from the last memory response of S2 to the load of S3 follows the memory's
+random timing (6 to 29 cycles in eight tries with seed 76), while the
+distance from the load grant of S2 to the cycle the load of S3 is asked for
+stays at 67,289 cycles, and eight such tries landed between 27 cycles before
+and 16 after the load. ``cs_update_grant`` measures 13 cycles early on its
+first try aimed at the load and hits the load's own cycle on the second
+(113 checks). ``nine_records`` and ``cs_nine_records`` reach the job end on
+the third try, ``update_grant`` the load's own cycle on the fourth (the
+second aimed at it, after 2 cycles early; 125 checks), and ``abort_load``
+and ``cs_abort_load`` every offset from -1 to 28 on the first try after one
+calibration try.
+
+``abort_queue`` and ``cs_abort_queue`` take their aim from the last memory
+response of A on restarted memory timing, because on free-running timing the
+end of A moves by at least 13 cycles between tries. The load of J0 is
+granted 23 cycles after that response in ``abort_queue`` and 4 cycles after
+it in ``cs_abort_queue``. The first try of each lands inside the load (8 and
+27 cycles after G), and every later try hits the cycle it aims at.
+``make test-top-abort_queue`` on the RTL of commit ``69cdf34`` took 8 tries
+and 310 checks in 1,628,201 cycles. ``cs_abort_queue`` took 7 tries and 242
+checks when run alone on an RTL older than ``69cdf34``, and its figures
+were not printed again.
 
 No top-level test hits ``seq_submit_after_reset``, an accepted SUBMIT whose
 access phase is the first cycle after reset. Reset clears the staging bank
@@ -761,8 +746,9 @@ wrote the floor. The one failure was ``cs_reset`` with seed 1002, which
 failed its own stimulus check in cycle 27,207. S1 had reached its reads while
 channel 1 was still in one of the short pulses ahead of the held pulse, so
 the reset did not fall inside that pulse, and the other 122 checks of the run
-passed. The test now waits for the held pulse to reach the port and passes
-on seed 30 and on seeds 1001 to 1010. The chain, size, power and
+passed. ``cs_reset`` as shipped waits for the held pulse to reach the port
+before it resets, and it passes on seed 30 and on seeds 1001 to 1010. The
+chain, size, power and
 2,048 x 2,048 tests were not run on extra seeds.
 
 Code coverage
@@ -832,7 +818,7 @@ function's other arms, not as an unreachable arm. It runs at the end of
 every job's last pass, because it returns the ``PASS_NONE`` that ends the
 job. The job-end line below the call (``end_now = 1'b1`` in ``ST_RUN``),
 which runs only when the arm has returned, counted 499 job ends in the
-data of the last table below.
+data of the instrumented run with every top-level test.
 
 The logic of the other build is not excluded, because the suite runs both
 builds.
@@ -840,154 +826,24 @@ builds.
 Results
 -------
 
-The figures below were printed by ``make COVERAGE=1 coverage-report`` on the
-data of one run in which every simulation was instrumented, as with
-``COV_TOP_ALL=1``. It took every unit test in both builds and the top-level
-tests named after the table, and the report passed on it.
+Instrumentation costs little in the unit testbenches, which are built at
+``-O0`` (``test-ct`` simulated in 93 s of CPU time instrumented and 84 s
+plain), and most in the top-level testbench at ``-O2``
+(``test-top-abort_reads`` took 180 s of CPU time instrumented and 44 s
+plain, ``test-top-read_error`` 159 s and 42 s). At the 4,700 cycles per CPU
+second of the instrumented ``test-top-abort_reads``, a 2,048 x 2,048 run of
+about eleven million cycles would take some 40 minutes of CPU time, which is
+why CI keeps the top-level testbenches plain. These times come from one run
+with every simulation instrumented (``COV_TOP_ALL=1``) on a tree older than
+the release, on a machine whose load average stayed between 24 and 32.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``axi``
-     - 84 of 84 (100.0 %)
-     - 58 of 58 (100.0 %)
-   * - ``common``
-     - 183 of 183 (100.0 %)
-     - 136 of 136 (100.0 %)
-   * - ``csr``
-     - 262 of 262 (100.0 %)
-     - 52 of 52 (100.0 %)
-   * - ``ct``
-     - 561 of 561 (100.0 %)
-     - 231 of 231 (100.0 %)
-   * - ``dce``
-     - 250 of 250 (100.0 %)
-     - 99 of 99 (100.0 %)
-   * - ``fft``
-     - 197 of 197 (100.0 %)
-     - 128 of 128 (100.0 %)
-   * - ``ingest``
-     - 734 of 734 (100.0 %)
-     - 335 of 335 (100.0 %)
-   * - ``out``
-     - 305 of 305 (100.0 %)
-     - 151 of 151 (100.0 %)
-   * - ``phgen``
-     - 747 of 747 (100.0 %)
-     - 235 of 235 (100.0 %)
-   * - ``rcmc``
-     - 235 of 235 (100.0 %)
-     - 93 of 93 (100.0 %)
-   * - ``route``
-     - 228 of 228 (100.0 %)
-     - 14 of 14 (100.0 %)
-   * - ``seq``
-     - 382 of 382 (100.0 %)
-     - 150 of 150 (100.0 %)
-   * - ``spmul``
-     - 127 of 127 (100.0 %)
-     - 64 of 64 (100.0 %)
-   * - Total
-     - 4,295 of 4,295 (100.0 %)
-     - 1,746 of 1,746 (100.0 %)
-
-All 57 cover points were hit. The two top-level points are hit by
-``test-top-abort_reads`` alone. ``test-top-cs_abort`` also aborts channel 0
-with 128 reads in flight, but channel 1 has no job queued at that moment.
-``lip_top`` has no procedural code, so it has no line or branch points.
-The table above is from an earlier run with every simulation instrumented,
-before the job-queue change added cover points and lines. CI's own
-configuration, with plain top-level testbenches and
-``test-top-cov-abort_reads`` instrumented, ran end to end in the eight-core
-``.ci/run`` of commit ``83682a2`` and gave 99 of 99 cover points, 4,351 of
-4,360 lines and 1,753 of 1,753 branches. Its nine unrun lines had no
-exclusion row and now have one (the ``default`` arms of ``next_pass`` and
-of the slot engine of ``lip_seq_slots``, and the tile-group function of
-``lip_phgen_cs_mul``). The ``.ci/run`` of commit ``7137aed`` gave 4,351 of
-4,351 lines, 1,753 of 1,753 branches and 99 of 99 cover points.
-
-Top-level tests in the run, all passed: ``abort_reads``, ``read_error``,
-``chain``, ``preload``, ``edge``, ``centroid-high``, ``centroid-low``,
-``saturate``, ``stats``, ``regs``, ``queue``, ``reset``, ``update_pass``,
-``ingest`` and the five ``power`` tests in the RD build, and ``cs_abort``,
-``cs_chain``, ``cs_preload``, ``cs_ingest``, ``cs_mode``, ``cs_update``,
-``cs_write_error``, ``cs_reset``, ``cs_disable``, ``cs_abort_passes``,
-``cs_queue`` and ``cs_submit_group`` in the CS build. The four
-2,048 x 2,048 runs (``point2k`` with ``rate``, ``random2k``, ``cs_point2k``
-and ``cs_random2k``) did not run instrumented, and ``sizes`` was stopped
-before its end, for lack of time on the shared machine.
-
-The times of that run are below, next to plain builds and runs of the same
-targets where we have them. They were taken on the eight-core machine while
-other jobs kept its load average between 24 and 32, so each process got well
-under one core and the wall times are long against the CPU times.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Instrumented, wall
-     - Instrumented, CPU
-     - Plain, wall
-     - Plain, CPU
-   * - ``tb`` (RD top-level testbench)
-     - 2,486 s
-     - 844 s
-     - 796 s
-     - 464 s
-   * - ``tb-cs`` (CS top-level testbench)
-     - 2,057 s
-     - 925 s
-     - not built
-     -
-   * - ``test-ct`` (build and run, both builds)
-     - 606 s
-     - 352 s
-     - 426 s
-     - 267 s
-   * - ``test-top-abort_reads``
-     - 287 s
-     - 180 s
-     - 67 s
-     - 44 s
-   * - ``test-top-read_error``
-     - 254 s
-     - 159 s
-     - 64 s
-     - 42 s
-   * - every unit test, build and run
-     -
-     - about 2,060 s
-     - not run
-     -
-   * - the 31 top-level tests above
-     -
-     - 5,425 s
-     - not run
-     -
-   * - the whole run, with the two testbench builds
-     - 110 min on two to four processes
-     - 9,260 s
-     - not run
-     -
-
-Unit testbenches are built at ``-O0``, where the counters cost little
-(``test-ct`` simulates in 93 s of CPU time instrumented and 84 s plain). The
-top-level testbench is built at ``-O2``, and there the counters cost most,
-as the rows of ``test-top-abort_reads`` and ``test-top-read_error`` show. At
-the 4,700 cycles per CPU second of the instrumented ``test-top-abort_reads``,
-each 2,048 x 2,048 run of about eleven million cycles would take some 40
-minutes of CPU time. This is why CI keeps the top-level testbenches plain.
-
-The current figures come from CI's own configuration on the tree this
-document describes, after the nine lines above got their exclusion rows.
-Every unit test in both builds and ``test-top-cov-abort_reads`` ran
-instrumented with ``make COVERAGE=1`` and passed, and ``make COVERAGE=1
-coverage-report`` passed on their data with the figures below. The plain
-top-level tests were not run for this, because they leave no coverage data.
+The figures below were printed by ``make COVERAGE=1 coverage-report`` in
+CI's own configuration. Every unit test in both builds and
+``test-top-cov-abort_reads`` ran instrumented with ``make COVERAGE=1`` and
+passed, and the report passed on their data. The plain top-level tests leave
+no coverage data and were not part of this run. The ``.ci/run`` of commit
+``7137aed``, whose RTL and tests are those of the release, printed the same
+totals.
 
 .. list-table::
    :header-rows: 1
@@ -1039,3 +895,7 @@ top-level tests were not run for this, because they leave no coverage data.
      - 1,753 of 1,753 (100.0 %)
 
 All 99 cover points were hit, and ``build/coverage/holes.txt`` was empty.
+The two top-level points are hit by ``test-top-abort_reads`` alone.
+``test-top-cs_abort`` also aborts channel 0 with 128 reads in flight, but
+channel 1 has no job queued at that moment. ``lip_top`` has no procedural
+code, so it has no line or branch points.
