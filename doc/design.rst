@@ -72,9 +72,9 @@ the release points, the records of removed jobs and the pending last pulses
 for ``lip_ingest``. The rest of a parameter set, about 1,400 bits with the 32
 geometry words, lives in ``lip_seq_slots``, a 1R1W RAM of 256 rows of 64 bits
 behind ``lip_ram_1r1w`` (two 128 x 64 register-file macros on ASAP7, flops in
-simulation). Slot s owns rows 32s to 32s + 25. Eight sets in flip-flops used
-to be some 11,500 flops and a 1,440-bit eight-way multiplexer in front of
-``prm``.
+simulation). Slot s owns rows 32s to 32s + 25. We keep the sets in a RAM
+because eight sets in flip-flops would take some 11,500 flops and a
+1,440-bit eight-way multiplexer in front of ``prm``.
 
 .. list-table:: Rows of a slot (``prm_row`` in ``lip_pkg``)
    :header-rows: 1
@@ -157,29 +157,10 @@ The parameters ``SUBMIT_ROWS``, ``UPDATE_FIRST``, ``UPDATE_ROWS`` and
 harness only. With N rows a copy takes N + 2 cycles from its grant to the
 next grant and a load N + 1, and ``start`` follows a load grant by N + 3.
 
-Cells after the flow's synthesis step (``make pnr-synth PNR_UNIT=seq`` and
-``PNR_UNIT=csr``, ASAP7, LOG2_N 14):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Slots in flip-flops
-     - Slots in the RAM
-   * - ``lip_seq``
-     - 70,186
-     - 34,925
-   * - ``lip_csr``
-     - 14,452
-     - 16,401
-
-The flop version of ``lip_seq`` only passes the flow's memory check with
-``PNR_MEMORY_BITS_seq=16384`` on the command line, because its slot array
-(8 x 1,440 bits) is over the 4,096-bit limit for flops, so its count comes
-from that run. The RAM version's count excludes the two macros. The RAM
-column was taken again at commit ``7def1a6`` with the port delays from a
-flip-flop clock pin and came out the same. The flop column is from the
-earlier flop RTL, which is no longer in the tree.
+After the flow's synthesis step (``make pnr-synth PNR_UNIT=seq`` and
+``make pnr-synth PNR_UNIT=csr``, ASAP7, ``LOG2_N`` = 14, commit
+``7def1a6``) ``lip_seq`` has 34,925 cells besides its two macros and
+``lip_csr`` 16,401 cells.
 
 Streams between units
 ---------------------
