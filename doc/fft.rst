@@ -249,7 +249,8 @@ buffers, the bank rule of the output buffer and the flush bound. Run it with
 
 ``make test-fft`` prints the SQNR of every size and the cycle counts of the
 throughput case. The figures below were printed on the RTL of commit
-``c71fa66``, and nothing under ``rtl/fft`` has changed since.
+``c71fa66``, whose ``rtl/fft`` and ``dv/unit/fft`` are those of the
+release.
 
 .. list-table:: Measured results
    :header-rows: 1

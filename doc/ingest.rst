@@ -317,8 +317,8 @@ its landed writes, and the single-beat write rules (whole lanes strobed, W
 only after its AW, room for every response).
 
 ``make test-ingest`` prints the rates below. These were printed on the RTL of
-commit ``c71fa66``, and nothing under ``rtl/ingest`` or ``dv/unit/ingest``
-has changed since.
+commit ``c71fa66``, whose ``rtl/ingest`` and ``dv/unit/ingest`` are those of
+the release.
 
 .. list-table:: Measured rates, both channels at once, 16 pulses each
    :header-rows: 1

@@ -162,10 +162,7 @@ last launch and that no accumulator read meets a write in flight.
    * - no stalls, measured rate, SLC, uint16 1 x 1 and binary32 3 x 5
      - 8,192 beats in 8,205 cycles each
 
-Every case passed in a run of ``make test-out`` on the RTL of commit
-``c71fa66``, which printed the rates above. Since then only the checker has
-changed (``lip_out_power_chk`` takes its launch lines from
-``lip_out_power_line_chk``). The test passed again in the ``.ci/run`` of
-commit ``2ff6055`` and in that of commit ``83682a2``, which the README gives
-under "CI time", and a run of ``make test-out`` on the RTL of commit
-``69cdf34`` printed the same rates (517 checks).
+``make test-out`` on the RTL of commit ``69cdf34``, whose ``lip_out`` and
+checkers are those of the release, passed every case with 517 checks and
+printed the rates above. The test also passed in the ``.ci/run`` of commit
+``7137aed`` that the README gives under "CI time".

@@ -151,9 +151,10 @@ streams, and that the shift words and the data lines carry the same tags in
 the same order. It is part of the RD top-level build, so it runs in every
 RD top-level test.
 
-On the RTL of commit ``69cdf34`` ``make test-rcmc`` passed 278,036 checks
-and printed 2.0000 samples per cycle in and out on back-to-back groups.
-``test-top-chain``, ``test-top-preload`` and ``test-top-edge`` passed on the
-same RTL, bit-exact at every pass and with the shifts and SQNR that the
-README gives. ``test-top-saturate`` was not run again after the ``.ci/run``
-of commit ``83682a2``.
+On the RTL of commit ``69cdf34``, whose ``lip_rcmc`` is that of the
+release, ``make test-rcmc`` passed 278,036 checks and printed 2.0000
+samples per cycle in and out on back-to-back groups. ``test-top-chain``,
+``test-top-preload`` and ``test-top-edge`` passed on the same RTL, bit-exact
+at every pass and with the shifts and SQNR that the README gives. Every test
+in the table passed in the ``.ci/run`` of commit ``7137aed`` that the README
+gives under "CI time".
