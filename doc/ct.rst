@@ -279,14 +279,9 @@ slack, and a run of ``lip_ct`` takes about a minute.
        ``lip_ct_wr``)
      - ``pass_ctl`` into the same count
 
-At ``LOG2_N = 14`` (``make synth-ctrcmc CTRCMC_SYN_LOG2_N=14``, recorded
-with commit ``2007b40``) the RD build gave 38,788 cells (7,321 flops), 64
-``fakeram7_2048x39`` and 8 ``fakeregfile_128x64`` macros and +514 ps, with
-the worst path from ``stop`` through the drain read enable to a WCB row
-register. That run predates the CS passes and the port delays from a
-flip-flop clock pin, and it has not been repeated. Both builds of ``lip_ct``
-at full size are synthesized with the whole block by ``make synth-rd`` and
-``make synth-cs``, whose later figures are in the README.
+At full size both builds of ``lip_ct`` are synthesized and timed with the
+whole block by ``make synth-rd`` and ``make synth-cs``, whose figures are in
+the README.
 
 Note that ABC does not count macro pins as loads, so a net that ends on many
 macros is left unbuffered in this netlist and looks slower than it will be

@@ -325,7 +325,7 @@ from registers, and no path from a port of the engine or of one of its parts
 needs a timing exception. The one port of a part that still feeds arithmetic is the product input of ``lip_phgen_cs_seed``, which
 passes only the product shift on its way to a register. The load costs one
 cycle, and an engine takes 214 cycles from ``start`` to ``done`` for every bin
-(``test-phgen`` prints the figure). A bin whose S saturates runs the division
+(``make test-phgen`` prints the figure). A bin whose S saturates runs the division
 to its end as well, so every bin costs the same and the rate bounds below
 hold for any scene.
 ``lip_phgen_geo_chk`` asserts that every engine raises ``done`` exactly 214
@@ -366,7 +366,7 @@ line the interface accepts at that size:
 * In pass S2 each phase stream takes N_r phasors per bin, so at N_r = 1,024
   the engine has 1,024 cycles per bin. ``lip_phgen_cs_geo`` takes 504.
 
-The 214, 860 and 504 cycles are the worst cases that ``test-phgen`` prints.
+The 214, 860 and 504 cycles are the worst cases that ``make test-phgen`` prints.
 
 The engine writes each bin into the bank of its group as it finishes, and the
 bank counts as full with the fourth bin, for the phasor side and for
@@ -386,7 +386,7 @@ cycles against 860 of geometry, and an S2 line lasts 256 cycles against about
 500, so those passes run at roughly a third and a half of full rate. Such sizes
 serve short tests, and each extra CS engine would cost about 120,000 cells.
 
-``test-phgen`` measures the waits. From the first phasor of a pass to its
+``make test-phgen`` measures the waits. From the first phasor of a pass to its
 last, it counts the cycles in which the sink would take a phasor and none is
 taken (in pass C this includes a first beat held for its line's shift word).
 The wait for the first group or bin, before the first phasor, is not counted.

@@ -5,13 +5,12 @@ Before design work the plan was read against the requirements by reviewers
 who had no part in it. They worked concrete cases through it, one kind of
 failure each (ordinary operation, limits and errors and mode changes, and
 budgets), and kept only faults they could show with a failing case. A second
-reading of the plan found three more cases (R1 to R3). The later change that
-keeps the queue's parameter sets in a RAM and stops the loss of completion
-records was reviewed in the same way, which gave DR14 to DR18, and a read
-of the whole tree before release against the requirements and the interface
-specification gave DR19 to DR22.
+reading of the plan found three more cases (R1 to R3). The slot RAM for the
+queue's parameter sets and the 16-record completion store were read the same
+way, which gave DR14 to DR18, and a read of the whole tree against the
+requirements and the interface specification gave DR19 to DR22.
 
-Each row gives the failing case, its severity, the fix now in the
+Each row gives the failing case, its severity, the fix in the
 specification, and the test or run that covers it. Tests are named by their
 make target and are part of ``make test`` unless the row says
 otherwise. Proofs are named as
