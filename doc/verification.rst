@@ -785,7 +785,10 @@ measurement.
 
 Instrumented builds compile Verilator's slow code (construction, initial
 settling and the coverage table) at ``-O0``, set by ``COV_OPT_SLOW``, and the
-per-cycle code at the level of the plain build. The coverage table of the
+per-cycle code at the level of the plain build. The one exception is the
+instrumented RD testbench of ``COV_TOP_TESTS``, whose per-cycle code is
+compiled at ``-O1`` (``COV_TB_OPT``), because its build costs more CPU time
+than its one test. The coverage table of the
 top-level testbench is one function of about 33,000 entries, and gcc did not
 finish it at ``-O1`` within three minutes, while ``-O0`` takes 36 s. The
 slow code runs once per simulation, so its level does not matter for run
