@@ -1,16 +1,16 @@
 Verification plan
 =================
 
-We verify the block with unit testbenches for the units that are hardest to
-reach from the ports and with one top-level testbench that runs in both
-builds. Every testbench is self-checking SystemVerilog. Expected values come
+We verify the block with a testbench for each unit and with one top-level
+testbench that is built for both builds. Every testbench is self-checking SystemVerilog. Expected values come
 from the C reference model over DPI (its bit-true binary32 path and its
 float64 path), from the C ingest model, or from a small reference written in
 the testbench from the specification, never from the RTL. The checkers in
 ``rtl/*/*_chk.sv`` are bound into the units in every simulation, so their
-concurrent assertions run in every test. All runs use fixed seeds, random
-initial state (``+verilator+rand+reset+2``), backpressure on every port and
-random memory latency.
+concurrent assertions run in every test. All runs use fixed seeds and
+random initial state (``+verilator+rand+reset+2``). Every test drives
+backpressure on its ports and random memory latency, except the cases that
+measure a rate, which leave out the backpressure.
 
 Testbenches
 -----------
