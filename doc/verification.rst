@@ -8,9 +8,9 @@ float64 path), from the C ingest model, or from a small reference written in
 the testbench from the specification, never from the RTL. The checkers in
 ``rtl/*/*_chk.sv`` are bound into the units in every simulation, so their
 concurrent assertions run in every test. All runs use fixed seeds and
-random initial state (``+verilator+rand+reset+2``). Every test drives
-backpressure on its ports and random memory latency, except the cases that
-measure a rate, which leave out the backpressure.
+random initial state (``+verilator+rand+reset+2``). Tests drive random
+backpressure and random memory latency, and the unit cases that measure a
+peak rate run without backpressure, as their tables say.
 
 Testbenches
 -----------
