@@ -253,7 +253,7 @@ Each row below is a bug planted on purpose to show that a proof can fail.
 ``make formal-faults`` copies ``rtl/`` and ``dv/formal/`` for each row of
 ``dv/formal/faults.tsv``, changes the one line there and runs the named
 proof, which must fail. The product RTL is never changed. Rows F1 to F10
-are the corner-turn faults below. F11 to F21 belong to the job queue, memory
+are the corner-turn faults below. F11 to F27 belong to the job queue, memory
 port and accumulator proofs and are listed in their own sections.
 
 .. list-table::
