@@ -58,7 +58,9 @@ Reset
 accepts or offers a transfer. Reset returns every control register (the job
 staging bank included) to its reset value, which is 0 unless the register
 tables give another, and clears every counter and status bit, the queue and
-the completion records. Memory contents, the spectrum store and the
+the completion records. Registers that show state read that state from
+the first cycle after reset (``STATUS`` reads IDLE 1, ``BUILD`` the build and
+its ``LOG2_N``, ``CHn_RELEASE`` 0). Memory contents, the spectrum store and the
 parameter rows of the queue slots are not cleared. In the first cycle after
 ``rst_n`` rises the block accepts an APB access and a stream beat.
 
@@ -130,7 +132,9 @@ Ring and slot status
 Each channel writes a raw ring of 2^``LOG2_SLOTS`` slots at
 ``CHn_RING_BASE``. Pulse count c goes to slot s = c mod 2^``LOG2_SLOTS``.
 Firmware must choose a ring that holds a whole segment, 2^``LOG2_SLOTS`` at
-least N_p, because SUBMIT does not compare the two. In
+least N_p, because SUBMIT does not compare the two. ``CHn_CFG`` stores
+whatever is written to its fields, and ingest behaviour is not specified
+for a ``LOG2_NR`` outside 8 to 14 or a ``LOG2_SLOTS`` above 20. In
 the RD build the slot is at ``CHn_RING_BASE + s * N_r * 4``, one 32-bit raw
 sample per cell (the CS layout follows below). After every
 write of the slot's samples has its B response, the channel writes the slot's
@@ -332,8 +336,9 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned addresses. Reserved bits read as 0
-and ignore writes. A write honours ``pstrb``, so a write with every strobe low
-changes nothing and sends no command. An access to an address not listed,
+and ignore writes. A write-only register (WO) reads as 0. A write honours
+``pstrb``, so a write with every strobe low changes nothing and sends no
+command. An access to an address not listed,
 including one that is not word-aligned, completes with ``pslverr`` and has no
 effect, and reads return 0. ``pprot`` is ignored.
 
@@ -468,7 +473,7 @@ Channel registers, at 0x040 for channel 0 and 0x060 for channel 1:
    * - 0x04
      - CHn_CFG
      - RW
-     - 3:0 LOG2_NR, 12:8 LOG2_SLOTS (at most 20)
+     - 3:0 LOG2_NR (8 to 14), 12:8 LOG2_SLOTS (at most 20)
    * - 0x08, 0x0C
      - CHn_RING_BASE_LO, _HI
      - RW
@@ -515,7 +520,7 @@ Completion records, one per ended job, oldest first, up to 16:
    * - 0x094
      - DONE_NONFINITE
      - RO
-     - non-finite samples written by the output pass
+     - non-finite samples reaching the output pass (see Errors and stops)
    * - 0x098
      - DONE_POP
      - WO
@@ -1133,8 +1138,8 @@ Where requests can meet on one resource, the outcome is:
    * - CHn_RELEASE write in the cycle a job's raw pass completes
      - the floor takes the further of the two values
    * - ingest pulse in the cycle RP moves
-     - checked against RP before the move; the order is free to be either
-       for a pulse and a firmware write in the same cycle
+     - when a raw pass completes, the pulse is checked against RP before
+       the move; when a CHn_RELEASE write moves RP, either order is allowed
    * - two SUBMITs in one CMD write
      - not possible, SUBMIT is one bit
    * - CS build: a job is submitted, or its last pulse is gathered, while the
