@@ -143,7 +143,15 @@ task test_queue();
   wait_cycles(20_000);
   check(mem.watch_reads == 0, $sformatf(
         "%0d ring reads before the segment was collected", mem.watch_reads));
-  send_range(0, 0, 256);
+
+  // One pulse short of the segment, still no ring read
+  send_range(0, 0, 255);
+  wait_ingest(0, 254, 200_000, ok);
+  check(ok, "segment less its last pulse collected");
+  wait_cycles(5000);
+  check(mem.watch_reads == 0, $sformatf(
+        "%0d ring reads with the last pulse of the segment missing", mem.watch_reads));
+  send_range(0, 255, 1);
   send_range(1, 1000, 256);
   send_range(0, 256, 400);
   expect_record(30, 0, "first job on a shared segment");

@@ -186,7 +186,8 @@ on a Yosys without `read_slang` or on a Verilator older than 5.052.
 CI aims at half an hour and must finish within 120 minutes on two cores.
 The last `.ci/run`, of commit `7137aed` on a clean clone with an empty HOME
 and `CI=true`, whose checked content is that of this tree (later commits
-change only the README and `doc/`), passed in 1,948 s (32 minutes) and
+change only the README, `doc/` and one added check of `test-top-queue`,
+which passed in a run of its own), passed in 1,948 s (32 minutes) and
 121.9 CPU minutes on all eight cores, while two layouts shared the machine.
 The run before it, of commit `575f30f`, was pinned to two cores
 (`taskset -c 0,1`) while layouts, synthesis and gate-level runs used the
@@ -275,7 +276,7 @@ RD build, top level:
 | `test-top-power1x8` | the same with 1 x 8 looks | bit-exact, 176 rows of 18 pixels, 789 saturated in uint16 | |
 | `test-top-update_pass` | 256 x 256 random scene: UPDATE and RESUME in one CMD write at the hold after pass B, an UPDATE of the centroid and `AZ_START` inside pass C, then SUBMIT and ABORT0 in one CMD write | bit-exact at every pass, with the second set in pass C and the third from pass D; the job just submitted removed with an ABORTED record | |
 | `test-top-update_start` | UPDATE of `AZ_START` one cycle before, in and one cycle after the start of passes C and D, each cycle shown hit by the counters in `lip_seq_chk` | pass C equal to the model; pass D equal to the model with the first `AZ_START` in all three aimed cycles, since each comes after the load grant | |
-| `test-top-queue` | SUBMIT refused for each reason code in turn, eight queued jobs and a ninth, ABORT of each channel, two channel 0 jobs on one segment with a channel 1 job between, all submitted before the segment arrives, ABORT0 in pass B with 128 reads in flight, a read error, and a hold with UPDATE and RESUME | reasons, queue counts and records as specified; no ring read before the segment was collected; both jobs on the shared segment write the same image; the other channel's job ends clean after the abort and after the read error (119 checks) | |
+| `test-top-queue` | SUBMIT refused for each reason code in turn, eight queued jobs and a ninth, ABORT of each channel, two channel 0 jobs on one segment with a channel 1 job between, all submitted before the segment arrives and checked again with its last pulse missing, ABORT0 in pass B with 128 reads in flight, a read error, and a hold with UPDATE and RESUME | reasons, queue counts and records as specified; no ring read before the segment was collected; both jobs on the shared segment write the same image; the other channel's job ends clean after the abort and after the read error (121 checks) | |
 | `test-top-job_end` | SUBMIT with eight jobs queued or active, SUBMIT into the last free slot, and ABORT0, each in the cycle a channel 0 job ends | 107 checks passed; the ended job's slot taken by the SUBMIT | |
 | `test-top-nine_records` | eight jobs queued, one CMD write with SUBMIT, ABORT0 and ABORT1 whose request cycle is the cycle the active job ends | nine records in one cycle in the specified order, the new job in the ended job's slot, none lost (154 checks) | |
 | `test-top-record_full` | records left unread until SUBMIT is refused, then DONE_POP and the same SUBMIT | RECORD_FULL with the queue unchanged, then accepted (94 checks) | |
