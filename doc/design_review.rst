@@ -13,16 +13,22 @@ specification gave DR19 to DR22.
 
 Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. Tests are named by their
-make target and are part of ``make test`` unless the row says
-otherwise. Proofs are named as
-``make formal`` prints them, and assertions by their label in the bound
-checker, which runs in every simulation that builds the unit.
+make target and are part of ``make ci`` unless the row says otherwise. A unit
+target such as ``test-ingest`` runs both builds (``test-ingest-rd`` and
+``test-ingest-cs``). Proofs are named as ``make formal`` prints them, and the
+``seq_*`` proofs take the RD build of ``lip_seq`` with eight slots and
+parameter sets cut to two rows. Assertions are named by their label in the
+bound checker. ``lip_seq_chk`` and ``lip_phgen_geo_chk`` run in every
+simulation that builds their unit, every top-level test included, while
+``lip_csr_chk`` is bound only in ``test-csr``.
 
 Every test and proof named in the table passed in the ``.ci/run`` of commit
-``7137aed`` that the README gives under "CI time". The collection runs
-(``test-top-collect`` and ``test-top-cs_collect``) and the synthesis runs of
-DR19 and DR20 are outside CI, and the README and the physical notes give the
-runs behind their figures.
+``7137aed`` that the README gives under "CI time". The check of
+``test-top-queue`` for a segment one pulse short (DR13) was added after that
+run and passed in a run of its own. The collection runs (``test-top-collect``
+and ``test-top-cs_collect``) are outside CI and passed again on this tree.
+The synthesis runs of DR19 and DR20 are also outside CI, and the README and
+the physical notes give the runs behind their figures.
 
 .. list-table::
    :header-rows: 1
@@ -51,10 +57,11 @@ runs behind their figures.
      - ``rst_n`` is asserted with the interconnect's reset. A block-only
        reset is preceded by QUIESCE, which sends owed W beats, collects R and
        B, and reports idle.
-     - ``test-axi``, ``test-top-reset`` (block and memory reset together in
-       pass B with reads in flight, then QUIESCE and a block reset in pass
-       B, each followed by a clean job), ``test-top-cs_reset`` (both resets
-       during CS passes S1 and S2 with ingest in mid-group)
+     - ``test-axi`` (QUIESCE with reads outstanding and a W burst half sent,
+       then a block reset), ``test-top-reset`` (block and memory reset
+       together in pass B with reads in flight, then QUIESCE and a block reset
+       in pass B, each followed by a clean job), ``test-top-cs_reset`` (both
+       resets during CS passes S1 and S2 with ingest in mid-group)
    * - DR3
      - Two jobs of one channel on the same segment with a job of the other
        channel between them. The first raw pass releases the ring past the
@@ -64,9 +71,10 @@ runs behind their figures.
        moves with completed raw passes and with firmware writes. SUBMIT
        rejects a released P0.
      - ``test-seq`` (release points with interleaved jobs on one segment,
-       then abort and recovery), ``test-top-queue`` (two channel 0 jobs on
-       one segment with a channel 1 job between, ingest running on past the
-       segment, both ending clean with equal images)
+       then abort and recovery), ``test-top-queue`` (SUBMIT of a released P0
+       refused, and two channel 0 jobs on one segment with a channel 1 job
+       between, ingest running on past the segment, both ending clean with
+       equal images)
    * - DR4
      - A write error, an overflow drop or a resynchronization leaves a slot
        with an old pulse that a later job reads as clean data.
@@ -97,8 +105,9 @@ runs behind their figures.
        cell offset and phase index from the fixed-point geometry.
      - ``test-phgen`` (every shift word against the geometry),
        ``test-rcmc`` and ``test-model`` for the interpolation,
-       ``test-top-chain``, ``test-top-preload`` and ``test-top-edge`` (pass C
-       bit-exact with shifts up to 54 cells), ``test-top-random2k`` and
+       ``test-top-chain`` and ``test-top-preload`` (pass C bit-exact),
+       ``test-top-edge`` (pass C bit-exact, largest shift over 32 cells and
+       taps off both ends of a line), ``test-top-random2k`` and
        ``test-top-point2k`` (SQNR with RCMC)
    * - DR7
      - Phase second differences on a 2^-32 grid grow an n^2 phase error
@@ -106,19 +115,19 @@ runs behind their figures.
      - critical
      - All recurrence state carries 64 fraction bits and is truncated to 32
        only at the sincos input.
-     - ``test-phgen`` (16,384-cell line in passes C and S2, shift words
-       with 64 fraction bits), ``test-top-chain``, ``test-top-random2k``,
-       ``test-top-point2k``, ``test-top-cs_point2k`` and
-       ``test-top-cs_random2k`` (SQNR on 2,048 cells)
+     - ``test-phgen`` (16,380-cell lines in pass C and 16,384-sample lines in
+       S2, shift words with 64 fraction bits), ``test-top-chain``,
+       ``test-top-random2k``, ``test-top-point2k``, ``test-top-cs_point2k``
+       and ``test-top-cs_random2k`` (SQNR on 2,048 cells)
    * - DR8
      - The CS range phase runs over FFT bins in natural order, so one
        recurrence gives the upper half of the bins positive frequencies and
        splits every target.
      - major
      - The recurrence restarts at bin N_r/2 from seeds for -fs/2.
-     - ``test-phgen`` in the CS build (every Φ2 phasor against the closed
-       form), ``test-model`` (the worked example of the specification, and
-       squinted point targets against a NumPy chain with its own phases),
+     - ``test-phgen-cs``, part of ``test-phgen`` (every Φ2 phasor against the
+       closed form), ``test-model`` (the worked example of the specification,
+       and squinted point targets against a NumPy chain with its own phases),
        ``test-top-cs_chain`` and ``test-top-cs_point2k`` (peak, PSLR and ISLR
        equal to float64)
    * - DR9
@@ -126,15 +135,15 @@ runs behind their figures.
        slot at the digitizers' peak rate.
      - major
      - CS ingest gathers four pulses and writes each block as one beat.
-     - ``test-ingest`` (CS build: both channels at one sample per cycle with
-       W ready 40 % of cycles, no beat lost and at least 0.99 beats per
-       cycle taken) and ``test-top-cs_ingest`` (channel 1 at one sample per
-       cycle and channel 0 with a few stalls, under random W backpressure,
-       rings compared byte for byte). ``test-top-cs_point2k`` times S1
-       while both channels collect at 4,000 Hz, and
-       ``test-top-cs_collect``, which runs outside ``make ci``, times it
-       while both stream without pause and W ready is held low on a random
-       10 % of cycles (figures in the README).
+     - ``test-ingest-cs``, part of ``test-ingest`` (both channels at one
+       sample per cycle with W ready 40 % of cycles, no beat lost and at least
+       0.99 beats per cycle taken) and ``test-top-cs_ingest`` (channel 1 at
+       one sample per cycle and channel 0 with a few stalls, under random W
+       backpressure, rings compared byte for byte). ``test-top-cs_point2k``
+       times S1 while both channels collect at 4,000 Hz, and
+       ``test-top-cs_collect``, which runs outside ``make ci``, times it while
+       both stream without pause and W ready is held low on a random 10 % of
+       cycles (figures in the README).
    * - DR10
      - A window table loaded before the centroid is known stays centred on
        the old estimate after UPDATE.
@@ -161,19 +170,22 @@ runs behind their figures.
      - major
      - Memory lives in C behind the SystemVerilog timing model, scenes are
        preloaded, and simulation speed is reported.
-     - every top-level test prints its cycles per second, and the README
-       gives the speed of the 2,048 by 2,048 runs and the CI time. The long
-       runs stay well below 100,000 cycles per second. They run in
-       parallel, and the whole suite still took 91 minutes on two cores,
-       far over the half hour that CI aims at.
+     - No test checks the speed. Every ``test-top-*`` target prints its
+       cycles per second, and the README gives the speed of the 2,048 by
+       2,048 runs and the CI time. The long runs stay far below 100,000
+       cycles per second, so the case is met only in part. They start first
+       and run in parallel, and the last two-core run of the suite took 66
+       minutes, over the half hour that CI aims at.
    * - DR13
      - A job for a segment still being collected reads slots that ingest
        has not written yet.
      - major
      - A raw pass starts only when ingest has finished every pulse of the
        segment.
-     - ``test-seq``, ``test-top-queue`` (three jobs submitted before their
-       segments arrive, no ring read until the segment is collected)
+     - ``test-seq`` (ingest one pulse short of a job's segment),
+       ``test-top-queue`` (three jobs submitted before their segments
+       arrive, no ring read before the segment streams in nor while its
+       last pulse is missing)
    * - R1
      - With a centroid of 1,900 Hz (V = 7,500 m/s, lambda = 0.03 m,
        R0 = 700 km, PRF = 4,000 Hz, N_p = 8,192, L_sa = 2,240), targets focus
@@ -250,7 +262,7 @@ runs behind their figures.
        (every wait equal to the specified cycles and at most 73),
        ``copy_busy_while_owed`` and ``copy_busy_bounded`` in
        ``lip_seq_chk``, and ``wait_only_after_copy_request`` and
-       ``copy_wait_bounded`` in ``lip_csr_chk``
+       ``copy_wait_bounded`` in ``lip_csr_chk`` (``test-csr`` only)
    * - DR17
      - ABORT of a channel lands during its job's first load. The job is
        treated as queued, so its slot is freed and a record written, while
@@ -290,9 +302,9 @@ runs behind their figures.
        from 1,024 range samples with the shortest valid-cell count. Smaller
        jobs stay bit-exact and may wait on geometry.
      - ``test-phgen`` (zero cycles waited at N_r = 1,024 in pass C with
-       N_c = 512 and in S2, waits at 256 printed), and ``make synth-rd`` and
-       ``make synth-cs`` with ``SYNTH_UNITS=phgen SYNTH_TIMING=units`` for
-       the cells
+       N_c = 512 and in S2, waits at 256 printed), and for the cells
+       ``make synth-rd`` and ``make synth-cs`` with
+       ``SYNTH_UNITS=phgen SYNTH_TIMING=units``, outside ``make ci``
    * - DR20
      - The CS engine's ``log2_np`` input ran through the centroid and bin
        arithmetic of ``lip_phgen_geo`` into its multiplier operand, 448.7 ps
@@ -300,9 +312,11 @@ runs behind their figures.
      - major
      - The engines register the bin and job words in the cycle after
        ``start``, and every bin takes exactly 214 cycles.
-     - ``make synth-phgen`` and ``make synth-phgen-cs`` (no negative slack,
-       no exception), ``a_done_from_start`` in ``lip_phgen_geo_chk``, and
-       ``test-phgen`` (a pass C whose groups mix bins with S saturated)
+     - ``make synth-phgen`` and ``make synth-phgen-cs`` outside ``make ci``
+       (no negative slack, no exception), ``a_done_from_start`` in
+       ``lip_phgen_geo_chk`` (done exactly 214 cycles after start in both
+       builds), and ``test-phgen`` (a pass C whose groups mix bins with S
+       saturated)
    * - DR21
      - Every rate figure was taken with ingest idle, although in service a
        job runs while both digitizers collect and ingest has priority on the
@@ -312,8 +326,8 @@ runs behind their figures.
        passes B, C and S1 slow down, which the README lists.
      - ``test-top-rate`` and ``test-top-cs_point2k`` (both channels at the
        4,000 Hz collection rate, rings compared with the ingest model), and
-       ``make test-top-collect`` and ``make test-top-cs_collect`` (both
-       channels without pause, outside ``make test``)
+       ``test-top-collect`` and ``test-top-cs_collect`` (both channels
+       without pause, outside ``make ci``)
    * - DR22
      - No top-level test aimed ABORT at a first load while further jobs of
        the same channel were queued, whose record order the specification
