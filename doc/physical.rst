@@ -691,18 +691,12 @@ netlist is of build 1, not 0`` when the testbench is built for RD.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gls-top-reset`` ran on the RTL of this tree. ``make gls-top-chain``
-and ``make gls-unit-fft`` ran on the tree of ``e1b1079``, whose ``rtl/`` is
-that of ``020883b``, ``794b7e9`` and ``5004ae3``. The current RTL differs
-from it in one line of ``lip_seq``, which is in the top-level netlist, and
-one line of ``lip_phgen_cs_seed``. The other rows are the last runs
-of their targets, on the tree in the Commit column. The RTL of ``1c134d0``
-differs from the current RTL only in ``lip_phgen``, so its ``lip_rcmc`` run
-still stands for the current ``lip_rcmc``, and neither ``lip_csr`` nor
-``lip_pkg`` has changed since ``da9c7ac``. Times are wall times on a machine
-shared with layouts and other builds. The ``e1b1079`` runs were held to six
-cores (``taskset -c 2-7``), at most two runs at a time, each with two C++
-compile jobs (``GLS_JOBS=2``). Memory figures are peak resident sizes as the
+``make gls-top-reset`` and ``make gls-top-chain`` ran on the RTL of the
+release. ``make gls-unit-fft`` ran on the tree of ``e1b1079``, whose
+``lip_fft`` is that of the release. The other rows are the last runs of
+their targets, on the tree in the Commit column, and the unit each of them
+tests has not changed since. Times are wall times on a machine shared with
+layouts and other builds. Memory figures are peak resident sizes as the
 targets print them.
 
 The ``preload`` test at 512 by 512 must pass on RTL first. On the tree of
@@ -730,15 +724,16 @@ BAD_CHIRP and the test fails, which is why the gate-level runs use
      - synthesis of the eight gate units 119 s with two jobs, split 148 s
        and 4.35 GB, Icarus 220 s and 3.03 GB, the whole target 511 s
      - 31 cycles in 22 s, 1.04 GB
-   * - ``make gls-top-chain``
-     - ``e1b1079``
-     - 239,964 gate cells in eight units and the top level, 543,695
-       flattened, five units at RTL
+   * - ``make gls-top-chain GLS_JOBS=2``
+     - ``b7c61ef``
+     - eight units and the top level at gates, five units at RTL, 543,930
+       cells flattened
      - ``preload: 22 passed, 0 failed``, SQNR 131.71 dB, every pass held
        at its boundary and compared with the model
-     - Verilator 492 s and 3.54 GB, then the C++ 463 s with two jobs of at
-       most 1.00 GB each, the whole target 4,009 s
-     - 601,425 cycles in 3,048 s (197 cycles per second), 33 MB
+     - synthesis of the eight gate units 118 s, split 129 s and 4.36 GB,
+       Verilator 237 s and 3.54 GB, then the C++ 159 s with two jobs of at
+       most 0.97 GB each, the whole target 3,296 s
+     - 601,425 cycles in 2,649 s (227 cycles per second), 44 MB
    * - ``make gls-unit-fft``
      - ``e1b1079``
      - ``lip_fft`` at ``LOG2_N = 12``, 260,464 cells (619,883 flattened)
@@ -802,9 +797,9 @@ The other also checks the control outputs 0.1 ns after the start, before the
 first clock edge, and reports 11 of them as X (55 passed, 11 failed). Both
 runs ended with ``$fatal`` and a failed target.
 
-The log of ``make gls-top-chain`` equals that of the RTL run above line for
-line, the pass cycle counts, SQNR, AXI request counts and reads in flight
-included. Only the speed lines differ.
+The log of ``make gls-top-chain`` on the release RTL equals that of the RTL
+run above line for line, the pass cycle counts, SQNR, AXI request counts and
+reads in flight included. Only the speed lines differ.
 
 On the tree of ``e1b1079`` the CS ``lip_phgen`` passed its testbench on
 RTL (``make test-phgen-cs`` prints ``phgen: 1155441 passed, 0 failed``
