@@ -1142,6 +1142,15 @@ Where requests can meet on one resource, the outcome is:
        the move; when a CHn_RELEASE write moves RP, either order is allowed
    * - two SUBMITs in one CMD write
      - not possible, SUBMIT is one bit
+   * - DONE_POP with no record waiting, in the cycle a record is written
+     - no effect; the new record stays
+   * - CTRL.STEP written within a few cycles of a pass completing
+     - the order is free: the job holds at this boundary or runs on to the
+       next one. Firmware that needs a hold sets STEP before the pass
+       completes
+   * - RESUME in the cycle a hold begins, or before it
+     - no effect, since the job is not yet held. Firmware writes RESUME
+       after it has seen STATUS.HELD or IRQ_STATUS.HOLD
    * - CS build: a job is submitted, or its last pulse is gathered, while the
        next pulse of the same group arrives
      - the next pulse joins either the early group write or the one after
