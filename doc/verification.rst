@@ -143,7 +143,7 @@ make target and top-level tests by ``test-top-<name>``.
        ``cs_reset_copy``
    * - ABORT and error containment
      - ``test-seq``, ``abort_reads``, ``read_error``, ``cs_abort``,
-       ``cs_abort_passes``, ``test-axi``, ``test-out``
+       ``cs_abort_passes``, ``abort_output``, ``test-axi``, ``test-out``
    * - Memory port: ingest first in every write arbitration, ingest write
        errors, error attribution
      - ``test-axi``, ``write_meet``, ``cs_write_error``
@@ -161,7 +161,8 @@ make target and top-level tests by ``test-top-<name>``.
      - ``test-out``, ``power3x5``, ``power8x8``, ``power1x1``, ``power8x1``,
        ``power1x8``
    * - Registers, interrupts, QUIESCE, the register header
-     - ``test-csr``, ``regs``, ``regmap``, ``cs_regmap``, ``reset``
+     - ``test-csr``, ``regs``, ``regmap``, ``cs_regmap``, ``reset``,
+       ``quiesce_passes``
    * - Reset under traffic and an access in the first cycle after it
      - ``reset``, ``cs_reset``, ``reset_copy``, ``cs_reset_copy``, and the
        reset cases of ``test-common``, ``test-csr``,
@@ -502,6 +503,28 @@ boundary with STEP set.
      - every pass bit-exact, NaN words included; DONE_NONFINITE and the
        NONFINITE bit against the model, whose count must be above zero and,
        for the second job, below the whole image
+   * - ``abort_output`` (RD)
+     - a channel 0 power job (binary32, 3 x 5 looks) with a channel 0
+       filler queued behind it and a channel 1 job of the same format behind
+       both; ABORT0 once 20 to 60 % of the output beats have their B, with
+       an output burst open
+     - the filler's record, then the stopped job's, both with ABORTED alone
+       and with their slot and channel; no pass or output burst without its
+       B when the stopped job's record is seen; CH0_RELEASE at the filler's
+       P0 before the stop and at the floor after it; no byte of the stopped
+       job's area outside its rows changed; JOB_ERROR without JOB_DONE; no
+       output burst until the channel 1 job's own pass D; the channel 1 job
+       bit-exact at every pass and over its whole output area
+   * - ``quiesce_passes`` (RD)
+     - a channel 0 model job whose segment streams in after SUBMIT, with
+       QUIESCE set right after SUBMIT, at random times while the segment
+       streams in and in every pass, and after or before the RESUME at each
+       hold (RESUME written while quiesced at three of them)
+     - at each QUIESCED nothing outstanding and IRQ_STATUS.QUIESCED set; no
+       AR or AW until QUIESCE is cleared; every pass bit-exact, the record
+       status and DONE_SLOT_BAD those of the model; at least one episode in
+       each of R, A, W, B, C, D and during ingest; the ingest counters show
+       every pulse written and none dropped
 
 With the seeds of ``dv/top/top.mk``, each target run alone,
 ``pass_write_error`` passed 68 checks, ``cs_pass_write_error`` 65,
@@ -513,6 +536,12 @@ and 6,528 in the CS build. ``lip_out`` reports the number of non-finite
 samples in each cycle (0 to 2) and ``lip_seq`` added the number of set bits
 of that count, so a cycle with two such samples counted one. ``lip_seq``
 now adds the count itself.
+
+``abort_output`` and ``quiesce_passes`` run on the RD build only. With the
+seeds of ``dv/top/top.mk`` they passed 57 and 349 checks in 19 and 13 s of
+CPU time. The ABORT0 of ``abort_output`` landed after 120 of the 232 output
+beats with one output burst open, and ``quiesce_passes`` made 61 QUIESCE
+episodes.
 
 Job queue
 ---------

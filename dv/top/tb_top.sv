@@ -295,6 +295,7 @@ module tb_top #(
     `include "test_abort_queue.svh"
     `include "test_collect.svh"
     `include "test_faults.svh"
+    `include "test_stop.svh"
   endclass
 
   tb_bench bench;
@@ -416,6 +417,8 @@ module tb_top #(
       "nonfinite", "cs_nonfinite": bench.test_nonfinite();
       "chain_generated": bench.test_chain_generated();
       "flagged_slots", "cs_flagged_slots": bench.test_flagged_slots();
+      "abort_output": bench.test_abort_output();
+      "quiesce_passes": bench.test_quiesce_passes();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

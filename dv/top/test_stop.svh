@@ -1,0 +1,411 @@
+// Stops and stalls in the middle of a pass: ABORT in the output pass, and QUIESCE in every pass
+
+// AW handshakes per ID since the test started
+longint stop_aw[5];
+bit stop_counting;
+
+task stop_count_writes();
+  if (stop_counting) return;
+  stop_counting = 1;
+  fork
+    forever begin
+      @(posedge clk);
+      if (awvalid && awready && awid < 5) stop_aw[awid]++;
+    end
+  join_none
+endtask
+
+// Second model job on channel 1, with buffers of its own so that the first
+// job's area stays apart
+localparam longint StopSecondOffset = 40'h1_0000_0000;
+
+task stop_second_setup(logic [31:0] p0, output tb_job job);
+  bit ok;
+  if (tb_chain_setup(
+          1,
+          0,
+          1,
+          8,
+          8,
+          9,
+          p0,
+          RING1,
+          STATUS1,
+          WORK + ModelOffset + StopSecondOffset,
+          OUTPUT + ModelOffset + StopSecondOffset,
+          TABLES + ModelOffset + StopSecondOffset,
+          seed
+      ) != 0)
+    check(0, "model setup of the channel 1 job failed");
+  channel_setup(1, 8, 9, RING1, STATUS1);
+  move_release(1, p0);
+  channel_enable(1, 1);
+  for (int row = -1; row < 256; row++)
+    digitizer1.send(make_pulse(1, row < 0 ? p0 - 2 : p0 + row, row < 0 ? 4 : 0));
+  wait_ingest(1, p0 + 255, 256 * (128 + 64) + 100_000, ok);
+  tb_chain_preload();
+  job = chain_job(1, 8, p0);
+  job.work_base = WORK + ModelOffset + StopSecondOffset;
+  job.out_base = OUTPUT + ModelOffset + StopSecondOffset;
+endtask
+
+function tb_job stop_power(tb_job job);
+  job.format = 1;
+  job.looks_range = 3;
+  job.looks_azimuth = 5;
+  job.out_scale = tb_chain_float_word(1.0 / 15.0);
+  tb_chain_format(job.format, job.looks_range, job.looks_azimuth, job.out_scale);
+  job.out_stride = int'(tb_chain_get("out_stride"));
+  return job;
+endfunction
+
+// Output beats of a power binary32 job: whole 64-byte blocks of every row
+function longint stop_output_beats(tb_job job);
+  int rows;
+  int row_bytes;
+  rows = job.valid_cells() / job.looks_range;
+  row_bytes = job.output_samples() / job.looks_azimuth * 4;
+  return longint'(rows) * ((row_bytes + 63) / 64) * 2;
+endfunction
+
+// Words of the SLC-sized area of a power job that lie outside its rows and
+// no longer hold the fill, and words inside the rows that were written
+task stop_area_census(tb_job job, output longint outside, output longint written);
+  int rows;
+  int row_bytes;
+  longint address;
+  outside = 0;
+  written = 0;
+  rows = job.valid_cells() / job.looks_range;
+  row_bytes = job.output_samples() / job.looks_azimuth * 4;
+  for (int row = 0; row < job.valid_cells(); row++) begin
+    for (int offset = 0; offset < job.out_stride; offset += 4) begin
+      address = job.out_base + longint'(row) * job.out_stride + offset;
+      if (row < rows && offset < row_bytes) begin
+        if (tb_mem_read32(address) != OutputFill) written++;
+      end else if (tb_mem_read32(address) != OutputFill) begin
+        outside++;
+      end
+    end
+  end
+endtask
+
+// A channel 0 power job (3 x 5 looks, binary32) is compared with the model
+// up to its hold after pass C, then ABORT0 lands in its output pass with
+// output bursts in flight. A channel 0 job queued behind it is removed and a
+// channel 1 power job of the same format follows. The removed job's record
+// comes first, then the stopped job's with ABORTED alone, and both come only
+// after every write of the stopped job has its B. No output burst follows
+// until the channel 1 job reaches its own output pass, which must match the
+// model bit for bit, so nothing of the stopped pass may leak into it.
+task test_abort_output();
+  tb_job first;
+  tb_job second;
+  tb_job queued;
+  tb_record_t record;
+  logic [31:0] p0;
+  logic [31:0] p0_second;
+  logic [31:0] status;
+  logic [31:0] value;
+  longint total_beats;
+  longint base_beats;
+  longint target_beats;
+  longint beats_at_abort;
+  longint aw_out_at_record;
+  longint outside;
+  longint written;
+  int first_slot;
+  int second_slot;
+  int queued_slot;
+  int next;
+  int pass;
+  int slot_bad;
+  int tags[$];
+  logic [31:0] statuses[$];
+  bit ok;
+
+  set_watchdog(6_000_000);
+  memory_timing_default();
+  reset_all(8);
+  stop_count_writes();
+  reg_write("CTRL", put("CTRL.STEP", 1));
+  reg_write("IRQ_ENABLE", put("IRQ_STATUS.JOB_DONE", 1) | put("IRQ_STATUS.JOB_ERROR", 1));
+
+  // First job and the filler queued behind it
+  p0 = 32'h0000_2000;
+  p0_second = 32'h0000_6000;
+  small_model_setup(0, p0, first);
+  first = stop_power(first);
+  first.tag = 16'h0901;
+  total_beats = stop_output_beats(first);
+  tb_chain_fill(first.out_base, longint'(first.valid_cells()) * first.out_stride, OutputFill);
+  submit_expect(first, 0, first_slot);
+  queued = jobq_filler(16'h0903, 0, 0);
+  submit_expect(queued, 0, queued_slot);
+
+  // Passes R to C against the model
+  next = 0;
+  pass = 0;
+  while (pass != 5) begin
+    wait_hold(2_000_000, pass, ok);
+    if (!ok) return;
+    reg_read("STATUS", status);
+    check_equal(get("STATUS.SLOT", status), first_slot, "slot of the held job");
+    model_compare(next, pass, "stopped job");
+    if (pass != 5) begin
+      command("RESUME");
+      wait_cycles(64);
+    end
+  end
+  slot_bad = tb_chain_slot_bad();
+
+  // The filler's P0 is the smallest pending one once the raw pass is done
+  reg_read("CH0_RELEASE", value);
+  check_equal(value, queued.p0, "CH0_RELEASE with the filler queued");
+
+  // Channel 1 job behind both, on the same format
+  stop_second_setup(p0_second, second);
+  second = stop_power(second);
+  second.tag = 16'h0902;
+  tb_chain_fill(second.out_base, longint'(second.valid_cells()) * second.out_stride, OutputFill);
+  submit_expect(second, 0, second_slot);
+
+  // ABORT0 once a random share of the output is written, with bursts open
+  base_beats = write_beats_done[3];
+  target_beats = base_beats + total_beats * $urandom_range(60, 20) / 100;
+  command("RESUME");
+  while (write_beats_done[3] < target_beats || write_bursts[3].size() == 0) begin
+    @(negedge clk);
+    if (cycle > watchdog_limit - 10) return;
+  end
+  command("ABORT0");
+  beats_at_abort = write_beats_done[3] - base_beats;
+  $display("%s: ABORT0 at cycle %0d after %0d of %0d output beats, %0d output bursts open",
+           test_name, cycle, beats_at_abort, total_beats, write_bursts[3].size());
+  check(beats_at_abort < total_beats, "ABORT0 missed the output pass");
+
+  // Removed job first, then the stopped one, with nothing left on the port
+  jobq_records.delete();
+  while (jobq_records.size() < 2 && cycle < watchdog_limit - 1000) begin
+    reg_read("STATUS", status);
+    if (get("STATUS.DONE_COUNT", status) != 0) begin
+      if (jobq_records.size() == 1) begin
+        check_equal(write_bursts[3].size(), 0, "output bursts without B at the stopped job's record");
+        check_equal(write_bursts[2].size(), 0, "pass bursts without B at the stopped job's record");
+        aw_out_at_record = stop_aw[3];
+      end
+      pop_record(record);
+      jobq_records.push_back(record);
+    end
+  end
+  check_equal(jobq_records.size(), 2, "records after ABORT0");
+  tags = '{queued.tag, first.tag};
+  statuses = '{aborted(), aborted()};
+  jobq_expect(tags, statuses, "ABORT0 in the output pass");
+  if (jobq_records.size() == 2) begin
+    check(jobq_records[0].slot == queued_slot && jobq_records[0].channel == 0, $sformatf(
+          "removed job's record: slot %0d channel %0d", jobq_records[0].slot,
+          jobq_records[0].channel));
+    check(jobq_records[1].slot == first_slot && jobq_records[1].channel == 0, $sformatf(
+          "stopped job's record: slot %0d channel %0d", jobq_records[1].slot,
+          jobq_records[1].channel));
+    check_equal(jobq_records[1].slot_bad, slot_bad, "DONE_SLOT_BAD of the stopped job");
+    check_equal(jobq_records[1].nonfinite, 0, "DONE_NONFINITE of the stopped job");
+  end
+  reg_read("IRQ_STATUS", value);
+  check_equal(get("IRQ_STATUS.JOB_ERROR", value), 1, "JOB_ERROR after ABORT0");
+  check_equal(get("IRQ_STATUS.JOB_DONE", value), 0, "JOB_DONE after ABORT0");
+  reg_write("IRQ_STATUS", value);
+
+  // Channel 0 has no pending job left, so RP falls back to the floor
+  reg_read("CH0_RELEASE", value);
+  check_equal(value, p0 + first.pulses() - first.aperture, "CH0_RELEASE after ABORT0");
+
+  // The stopped job wrote inside its own rows only
+  stop_area_census(first, outside, written);
+  $display("%s: stopped job wrote %0d words of its rows", test_name, written);
+  check(outside == 0, $sformatf("%0d words outside the stopped job's rows changed", outside));
+  reg_read("STATUS", status);
+  check_equal(get("STATUS.QUEUE_COUNT", status), 1, "QUEUE_COUNT after ABORT0");
+
+  // The channel 1 job at every pass, and no output burst before its pass D
+  next = 0;
+  pass = 0;
+  while (pass != 5) begin
+    wait_hold(2_000_000, pass, ok);
+    if (!ok) return;
+    reg_read("STATUS", status);
+    check_equal(get("STATUS.SLOT", status), second_slot, "slot of the channel 1 job");
+    model_compare(next, pass, "channel 1 job");
+    if (pass != 5) begin
+      command("RESUME");
+      wait_cycles(64);
+    end
+  end
+  check_equal(stop_aw[3], aw_out_at_record, "output bursts between the stop and the next output pass");
+  command("RESUME");
+  wait_job(second.tag, 2_000_000, record);
+  model_compare(next, 6, "channel 1 job");
+  model_record = record;
+  check_equal(record.status, 0, "record status of the channel 1 job");
+  check(record.slot == second_slot && record.channel == 1, $sformatf(
+        "channel 1 job's record: slot %0d channel %0d", record.slot, record.channel));
+  check_equal(record.slot_bad, tb_chain_slot_bad(), "DONE_SLOT_BAD of the channel 1 job");
+  power_results(second);
+  reg_read("IRQ_STATUS", value);
+  check_equal(get("IRQ_STATUS.JOB_DONE", value), 1, "JOB_DONE after the channel 1 job");
+
+  // Nothing more on the port
+  wait_cycles(2000);
+  reg_read("STATUS", status);
+  check_equal(status & (put("STATUS.IDLE", 1) | field_mask("STATUS.QUEUE_COUNT") |
+              field_mask("STATUS.DONE_COUNT")), put("STATUS.IDLE", 1), "STATUS at the end");
+  check_equal(mem.outstanding(), 0, "transactions outstanding at the end");
+endtask
+
+// Episodes of QUIESCE by where they landed
+int quiesce_hits[string];
+int quiesce_resumes;
+
+// QUIESCE until STATUS.QUIESCED, a random stall with no new AR or AW, then
+// QUIESCE cleared. With resume set, RESUME is written while quiesced.
+task quiesce_episode(bit resume, string what);
+  logic [31:0] status;
+  logic [31:0] value;
+  longint reads;
+  longint writes;
+  string where;
+  bit ok;
+  reg_write("CTRL", put("CTRL.STEP", 1) | put("CTRL.QUIESCE", 1));
+  wait_field("STATUS.QUIESCED", 1, 100_000, what, ok);
+  if (!ok) return;
+  check_equal(mem.outstanding(), 0, {what, ": transactions outstanding at QUIESCED"});
+  reads  = mem.ar_count;
+  writes = mem.aw_count;
+  reg_read("IRQ_STATUS", value);
+  check_equal(get("IRQ_STATUS.QUIESCED", value), 1, {what, ": IRQ_STATUS.QUIESCED"});
+  clear_irq("QUIESCED");
+  if (resume) begin
+    command("RESUME");
+    quiesce_resumes++;
+  end
+
+  // The raw pass is shown while it waits for ingest
+  reg_read("STATUS", status);
+  where = pass_names[get("STATUS.PASS", status) % 11];
+  if (where == "A" && !digitizer0.idle()) where = "ingest";
+  if (!quiesce_hits.exists(where)) quiesce_hits[where] = 0;
+  quiesce_hits[where]++;
+  wait_cycles($urandom_range(1200, 16));
+  check(mem.ar_count == reads && mem.aw_count == writes, $sformatf(
+        "%s, %s: %0d AR and %0d AW while quiesced", what, where, mem.ar_count - reads,
+        mem.aw_count - writes));
+  reg_read("STATUS", status);
+  check_equal(get("STATUS.QUIESCED", status), 1, {what, ": STATUS.QUIESCED before the clear"});
+  reg_write("CTRL", put("CTRL.STEP", 1));
+  reg_read("STATUS", status);
+  check_equal(get("STATUS.QUIESCED", status), 0, {what, ": STATUS.QUIESCED after the clear"});
+endtask
+
+// A 256 x 256 model job with STEP set, its segment streamed from the port
+// after SUBMIT. QUIESCE is set at random times while the segment streams in
+// and in every pass, and right after or before each RESUME so that the short
+// passes R and W are met too. Each QUIESCE must drain the port and stall the
+// job and ingest without loss, so every pass still matches the model bit for
+// bit, the ring holds every pulse and the record is the model's.
+task test_quiesce_passes();
+  tb_job job;
+  tb_record_t record;
+  tb_stats_t stats;
+  logic [31:0] p0;
+  logic [31:0] status;
+  longint start;
+  longint next_quiesce;
+  int slot;
+  int next;
+  int pass;
+  int episodes;
+  bit done;
+  string names[7] = '{"ingest", "R", "A", "W", "B", "C", "D"};
+
+  set_watchdog(3_000_000);
+  memory_timing_default();
+  reset_all(8);
+  reg_write("CTRL", put("CTRL.STEP", 1));
+  p0 = 32'h0000_3000;
+  jobq_model_prepare(p0, job);
+  job.tag = 16'h0A01;
+  submit_expect(job, 0, slot);
+  jobq_model_stream(p0);
+
+  // Pass R starts without a hold before it
+  wait_cycles($urandom_range(40, 0));
+  quiesce_episode(0, "QUIESCE after SUBMIT");
+  start = cycle;
+  next = 0;
+  done = 0;
+  episodes = 1;
+  next_quiesce = cycle + $urandom_range(1500, 200);
+  while (!done && cycle - start < 2_500_000) begin
+    reg_read("STATUS", status);
+    if (get("STATUS.DONE_COUNT", status) != 0) begin
+      pop_record(record);
+      check_equal(record.tag, job.tag, "record tag");
+      done = 1;
+    end else if (get("STATUS.HELD", status) == 1) begin
+      pass = get("STATUS.PASS", status);
+      check_equal(get("STATUS.SLOT", status), slot, "slot of the held job");
+      check(next < 6 && pass == rd_program[next], $sformatf(
+            "held after pass %0d with %0d passes done", pass, next));
+      model_compare(next, pass, "quiesced job");
+      if (next % 2 == 1) begin
+        quiesce_episode(1, $sformatf("QUIESCE across RESUME after pass %s", pass_names[pass % 11]));
+      end else begin
+        command("RESUME");
+        wait_cycles($urandom_range(40, 0));
+        quiesce_episode(0, $sformatf("QUIESCE after RESUME from pass %s", pass_names[pass % 11]));
+      end
+      episodes++;
+      wait_cycles(64);
+      next_quiesce = cycle + $urandom_range(6000, 1500);
+    end else if (cycle >= next_quiesce) begin
+      quiesce_episode(0, "QUIESCE in a pass");
+      episodes++;
+      next_quiesce = cycle + $urandom_range(6000, 1500);
+    end else begin
+      wait_cycles(32);
+    end
+  end
+  check(done, $sformatf("quiesced job did not end in %0d cycles", cycle - start));
+  if (!done) return;
+  model_compare(next, 6, "quiesced job");
+  check_equal(record.status, model_status(), "record status against the model");
+  check_equal(record.slot_bad, tb_chain_slot_bad(), "DONE_SLOT_BAD against the model");
+  check(record.slot == slot && record.channel == 0, $sformatf("record slot %0d channel %0d",
+                                                              record.slot, record.channel));
+
+  // Every place was met
+  foreach (quiesce_hits[where]) $display("%s: %0d episodes in %s", test_name, quiesce_hits[where], where);
+  foreach (names[i])
+    check(quiesce_hits.exists(names[i]), $sformatf("no QUIESCE landed in %s", names[i]));
+  check_equal(quiesce_resumes, 3, "RESUME writes while quiesced");
+
+  // Ingest lost nothing. The lead packet is discarded after the enable, and
+  // the 256 rows and four empty pulses follow it.
+  read_stats(0, stats);
+  check_equal(stats.pulses, 260, "PULSES");
+  check_equal(stats.samples, 256 * 256, "SAMPLES");
+  check_equal(stats.gap_pulses, 0, "GAP_PULSES");
+  check_equal(stats.short_pulses, 4, "SHORT");
+  check_equal(stats.overflows, 0, "OVERFLOWS");
+  check_equal(stats.duplicates, 0, "DUPLICATES");
+  check_equal(stats.write_errors, 0, "WRITE_ERRORS");
+  check_equal(stats.last_count, p0 + 259, "LAST_COUNT");
+
+  wait_cycles(2000);
+  reg_read("STATUS", status);
+  check_equal(status & (put("STATUS.IDLE", 1) | field_mask("STATUS.QUEUE_COUNT") |
+              field_mask("STATUS.DONE_COUNT")), put("STATUS.IDLE", 1), "STATUS at the end");
+  check_equal(mem.outstanding(), 0, "transactions outstanding at the end");
+  $display("%s: %0d QUIESCE episodes", test_name, episodes);
+endtask

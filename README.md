@@ -605,7 +605,8 @@ finished, so this tree is not a release.
   UPDATE only where no job can end before the request takes effect, so that
   the record order is fixed, and never ABORT a job in its last pass or
   UPDATE a running job that is not held. ABORT in a last pass is aimed at by
-  `test-top-cs_abort_passes` (S3), and ABORT of a first load with jobs of
+  `test-top-cs_abort_passes` (S3) and `test-top-abort_output` (pass D, RD
+  build only), and ABORT of a first load with jobs of
   the channel queued by `test-top-abort_queue` and `test-top-cs_abort_queue`.
   The soak tests reach few clean job ends (5 and 1), because most of their
   jobs are aborted inside the time CI allows. A version of the soak that
