@@ -135,9 +135,9 @@ make target and top-level tests by ``test-top-<name>``.
      - ``test-seq``, ``update_pass``, ``update_start``,
        ``cs_update_start``, ``update_grant``, ``cs_update_grant``
    * - Queue slots in RAM, completion records of one cycle, RECORD_FULL,
-       held APB accesses, ABORT during a load
+       DONE_POP at a job end, held APB accesses, ABORT during a load
      - ``nine_records``, ``cs_nine_records``, ``record_full``,
-       ``cs_record_full``, ``submit_empty``, ``cs_submit_empty``,
+       ``cs_record_full``, ``pop_end``, ``submit_empty``, ``cs_submit_empty``,
        ``abort_load``, ``cs_abort_load``, ``abort_queue``,
        ``cs_abort_queue``, ``copy_wait``, ``cs_copy_wait``, ``reset_copy``,
        ``cs_reset_copy``
@@ -525,6 +525,16 @@ boundary with STEP set.
        status and DONE_SLOT_BAD those of the model; at least one episode in
        each of R, A, W, B, C, D and during ingest; the ingest counters show
        every pulse written and none dropped
+   * - ``pop_end`` (RD)
+     - fifteen records of aborted channel 1 fillers waiting while a channel
+       0 job ends, so that its record fills the store; DONE_POP with its
+       access phase from 3 cycles before to 1 cycle after the rise of the
+       completion interrupt, one cycle further in each of five tries
+     - DONE_COUNT 15 and QUEUE_COUNT 0 after each pop; the 15 records in the
+       order of the queue rules (in each ABORT1 round the queued fillers in
+       submission order, then the active one), the oldest filler gone and
+       the job's record last with status 0, its slot and channel 0; VALID 0
+       once they are read
 
 With the seeds of ``dv/top/top.mk``, each target run alone,
 ``pass_write_error`` passed 68 checks, ``cs_pass_write_error`` 65,
@@ -537,11 +547,11 @@ samples in each cycle (0 to 2) and ``lip_seq`` added the number of set bits
 of that count, so a cycle with two such samples counted one. ``lip_seq``
 now adds the count itself.
 
-``abort_output`` and ``quiesce_passes`` run on the RD build only. With the
-seeds of ``dv/top/top.mk`` they passed 57 and 349 checks in 19 and 13 s of
-CPU time. The ABORT0 of ``abort_output`` landed after 120 of the 232 output
-beats with one output burst open, and ``quiesce_passes`` made 61 QUIESCE
-episodes.
+``abort_output``, ``quiesce_passes`` and ``pop_end`` run on the RD build
+only. With the seeds of ``dv/top/top.mk`` they passed 57, 349 and
+401 checks in 20, 16 and 80 s of CPU time. The ABORT0 of
+``abort_output`` landed after 120 of the 232 output beats with one output
+burst open, and ``quiesce_passes`` made 61 QUIESCE episodes.
 
 Job queue
 ---------

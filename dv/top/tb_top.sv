@@ -419,6 +419,7 @@ module tb_top #(
       "flagged_slots", "cs_flagged_slots": bench.test_flagged_slots();
       "abort_output": bench.test_abort_output();
       "quiesce_passes": bench.test_quiesce_passes();
+      "pop_end": bench.test_pop_end();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

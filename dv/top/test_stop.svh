@@ -409,3 +409,144 @@ task test_quiesce_passes();
   check_equal(mem.outstanding(), 0, "transactions outstanding at the end");
   $display("%s: %0d QUIESCE episodes", test_name, episodes);
 endtask
+
+// Fifteen records of aborted channel 1 fillers. The first filler of each
+// round is active, so it ends after the queued ones.
+task pop_fill_records(int first_tag, ref int tags[$]);
+  tb_job filler;
+  logic [31:0] status;
+  int round_tags[$];
+  int slot;
+  tags.delete();
+  for (int round = 0; round < 2; round++) begin
+    round_tags.delete();
+    for (int i = 0; i < (round == 0 ? 8 : 7); i++) begin
+      filler = jobq_filler(first_tag + 8 * round + i, 1, i);
+      submit_expect(filler, 0, slot);
+      round_tags.push_back(filler.tag);
+    end
+    command("ABORT1");
+    wait_cycles(100);
+    round_tags.push_back(round_tags.pop_front());
+    foreach (round_tags[i]) tags.push_back(round_tags[i]);
+  end
+  reg_read("STATUS", status);
+  check_equal(get("STATUS.DONE_COUNT", status), 15, "DONE_COUNT with the filler records");
+endtask
+
+// Rise of irq, with JOB_DONE its only enabled source, and the access phase
+// of the latest DONE_POP
+longint pop_irq_cycle;
+longint pop_write_cycle;
+bit pop_watching;
+
+task pop_watch();
+  logic irq_before;
+  if (pop_watching) return;
+  pop_watching = 1;
+  fork
+    forever begin
+      @(posedge clk);
+      if (irq && !irq_before) pop_irq_cycle = cycle;
+      irq_before = irq;
+      if (psel && penable && pready && pwrite && paddr == 16'(reg_addr("DONE_POP")))
+        pop_write_cycle = cycle;
+    end
+  join_none
+endtask
+
+// DONE_POP swept across the end of a channel 0 job while 15 records wait,
+// so that the job's record fills the store. Wherever the pop lands it
+// removes the oldest filler record and the job's record comes last: 15
+// records must remain, in order. The first try finds how long after the
+// last output B the completion interrupt rises, and the others move the
+// access phase of DONE_POP from 3 cycles before that rise to 1 after it.
+task test_pop_end();
+  tb_job job;
+  tb_record_t record;
+  logic [31:0] p0;
+  logic [31:0] status;
+  longint base_out;
+  longint out_beats;
+  longint start;
+  longint offset;
+  longint offset_low;
+  longint offset_high;
+  int tags[$];
+  int slot;
+  int rise;
+  int delay;
+  bit ok;
+
+  set_watchdog(3_000_000);
+  meet_channels();
+  pop_watch();
+  reg_write("IRQ_ENABLE", put("IRQ_STATUS.JOB_DONE", 1));
+  p0 = 32'h200;
+  rise = 0;
+  offset_low = 1000;
+  offset_high = -1000;
+  for (int attempt = 0; attempt < 6; attempt++) begin
+    pop_fill_records(16'h0C00 + 16 * attempt, tags);
+    reg_write("IRQ_STATUS", 32'hFFFF_FFFF);
+    job = meet_job(16'h0B00 + attempt, p0);
+    meet_stream(0, p0 + 255);
+    out_beats = beats(longint'(job.valid_cells()) * job.out_stride);
+    base_out = write_beats_done[3];
+    submit_expect(job, 0, slot);
+    pop_irq_cycle = -1;
+    wait_writes(3, base_out + out_beats, -1, 0, 1_000_000, ok);
+    if (!ok) return;
+    start = cycle;
+
+    if (attempt == 0) begin
+      while (pop_irq_cycle < 0 && cycle - start < 2000) @(negedge clk);
+      check(pop_irq_cycle >= 0, "no completion interrupt after the last output B");
+      rise = int'(pop_irq_cycle - start);
+      reg_write("DONE_POP", 1);
+      $display("%s: irq rises %0d cycles after the last output B", test_name, rise);
+    end else begin
+      delay = rise - 5 + attempt;
+      if (delay < 0) delay = 0;
+      repeat (delay) @(negedge clk);
+      reg_write("DONE_POP", 1);
+      wait_cycles(20);
+      offset = pop_write_cycle - pop_irq_cycle;
+      if (offset < offset_low) offset_low = offset;
+      if (offset > offset_high) offset_high = offset;
+      $display("%s: try %0d, delay %0d, DONE_POP access phase %0d cycles from the irq rise",
+               test_name, attempt, delay, offset);
+    end
+
+    // The oldest filler went, and the job's record is the sixteenth
+    wait_cycles(300);
+    reg_read("STATUS", status);
+    check_equal(get("STATUS.DONE_COUNT", status), 15, $sformatf("try %0d: DONE_COUNT after DONE_POP",
+                                                                  attempt));
+    check_equal(get("STATUS.QUEUE_COUNT", status), 0, $sformatf("try %0d: QUEUE_COUNT", attempt));
+    void'(tags.pop_front());
+    tags.push_back(job.tag);
+    for (int i = 0; i < 15; i++) begin
+      pop_record(record);
+      check(record.valid && record.tag == tags[i], $sformatf(
+            "try %0d: record %0d is tag 0x%0h (valid %0d), expected 0x%0h", attempt, i, record.tag,
+            record.valid, tags[i]));
+      if (i < 14) begin
+        check(record.status == aborted() && record.channel == 1, $sformatf(
+              "try %0d: filler record %0d status 0x%0h channel %0d", attempt, i, record.status,
+              record.channel));
+      end else begin
+        check(record.status == 0 && record.channel == 0 && record.slot == slot, $sformatf(
+              "try %0d: job record status 0x%0h channel %0d slot %0d, expected slot %0d", attempt,
+              record.status, record.channel, record.slot, slot));
+      end
+    end
+    reg_read("DONE_TAG", status);
+    check_equal(get("DONE_TAG.VALID", status), 0, $sformatf("try %0d: DONE_TAG.VALID at the end",
+                                                             attempt));
+    p0 = p0 + job.pulses() - job.aperture;
+  end
+  check(offset_low <= -1 && offset_high >= 1, $sformatf(
+        "DONE_POP sweep from %0d to %0d cycles of the irq rise, -1 to 1 wanted", offset_low,
+        offset_high));
+endtask

@@ -214,9 +214,11 @@ $(eval $(call TB_TEST,chain_generated,64))
 $(eval $(call TB_TEST,flagged_slots,65))
 $(eval $(call TB_CS_TEST,cs_flagged_slots,85))
 
-# ABORT in the output pass, and QUIESCE in every pass of a model job
+# ABORT in the output pass, QUIESCE in every pass of a model job, and DONE_POP
+# at a job end with the record store full
 $(eval $(call TB_TEST,abort_output,86))
 $(eval $(call TB_TEST,quiesce_passes,87))
+$(eval $(call TB_TEST,pop_end,88))
 
 # Random soak of the job queue on both channels
 $(eval $(call TB_TEST,soak,60,+soak_cycles=2000000))
