@@ -135,15 +135,15 @@ make target and top-level tests by ``test-top-<name>``.
      - ``test-seq``, ``update_pass``, ``update_start``,
        ``cs_update_start``, ``update_grant``, ``cs_update_grant``
    * - Queue slots in RAM, completion records of one cycle, RECORD_FULL,
-       held APB accesses, ABORT during a load
+       DONE_POP at a job end, held APB accesses, ABORT during a load
      - ``nine_records``, ``cs_nine_records``, ``record_full``,
-       ``cs_record_full``, ``submit_empty``, ``cs_submit_empty``,
+       ``cs_record_full``, ``pop_end``, ``submit_empty``, ``cs_submit_empty``,
        ``abort_load``, ``cs_abort_load``, ``abort_queue``,
        ``cs_abort_queue``, ``copy_wait``, ``cs_copy_wait``, ``reset_copy``,
        ``cs_reset_copy``
    * - ABORT and error containment
      - ``test-seq``, ``abort_reads``, ``read_error``, ``cs_abort``,
-       ``cs_abort_passes``, ``test-axi``, ``test-out``
+       ``cs_abort_passes``, ``abort_output``, ``test-axi``, ``test-out``
    * - Memory port: ingest first in every write arbitration, ingest write
        errors, error attribution
      - ``test-axi``, ``write_meet``, ``cs_write_error``
@@ -161,7 +161,8 @@ make target and top-level tests by ``test-top-<name>``.
      - ``test-out``, ``power3x5``, ``power8x8``, ``power1x1``, ``power8x1``,
        ``power1x8``
    * - Registers, interrupts, QUIESCE, the register header
-     - ``test-csr``, ``regs``, ``regmap``, ``cs_regmap``, ``reset``
+     - ``test-csr``, ``regs``, ``regmap``, ``cs_regmap``, ``reset``,
+       ``quiesce_passes``
    * - Reset under traffic and an access in the first cycle after it
      - ``reset``, ``cs_reset``, ``reset_copy``, ``cs_reset_copy``, and the
        reset cases of ``test-common``, ``test-csr``,
@@ -499,6 +500,38 @@ boundary with STEP set.
      - every pass bit-exact, NaN words included; DONE_NONFINITE and the
        NONFINITE bit against the model, whose count must be above zero and,
        for the second job, below the whole image
+   * - ``abort_output`` (RD)
+     - a channel 0 power job (binary32, 3 x 5 looks) with a channel 0
+       filler queued behind it and a channel 1 job of the same format behind
+       both; ABORT0 once 20 to 60 % of the output beats have their B, with
+       an output burst open
+     - the filler's record, then the stopped job's, both with ABORTED alone
+       and with their slot and channel; no pass or output burst without its
+       B when the stopped job's record is seen; CH0_RELEASE at the filler's
+       P0 before the stop and at the floor after it; no byte of the stopped
+       job's area outside its rows changed; JOB_ERROR without JOB_DONE; no
+       output burst until the channel 1 job's own pass D; the channel 1 job
+       bit-exact at every pass and over its whole output area
+   * - ``quiesce_passes`` (RD)
+     - a channel 0 model job whose segment streams in after SUBMIT, with
+       QUIESCE set right after SUBMIT, at random times while the segment
+       streams in and in every pass, and after or before the RESUME at each
+       hold (RESUME written while quiesced at three of them)
+     - at each QUIESCED nothing outstanding and IRQ_STATUS.QUIESCED set; no
+       AR or AW until QUIESCE is cleared; every pass bit-exact, the record
+       status and DONE_SLOT_BAD those of the model; at least one episode in
+       each of R, A, W, B, C, D and during ingest; the ingest counters show
+       every pulse written and none dropped
+   * - ``pop_end`` (RD)
+     - fifteen records of aborted channel 1 fillers waiting while a channel
+       0 job ends, so that its record fills the store; DONE_POP with its
+       access phase from 3 cycles before to 1 cycle after the rise of the
+       completion interrupt, one cycle further in each of five tries
+     - DONE_COUNT 15 and QUEUE_COUNT 0 after each pop; the 15 records in the
+       order of the queue rules (in each ABORT1 round the queued fillers in
+       submission order, then the active one), the oldest filler gone and
+       the job's record last with status 0, its slot and channel 0; VALID 0
+       once they are read
 
 With the seeds of ``dv/top/top.mk``, each target run alone,
 ``pass_write_error`` passed 68 checks, ``cs_pass_write_error`` 65,
@@ -506,6 +539,12 @@ With the seeds of ``dv/top/top.mk``, each target run alone,
 time. DONE_NONFINITE read 25,344 (the whole image) and 21,744 in
 ``nonfinite`` and 36,864 and 6,528 in ``cs_nonfinite``, equal to the
 model's counts.
+
+``abort_output``, ``quiesce_passes`` and ``pop_end`` run on the RD build
+only. With the seeds of ``dv/top/top.mk`` they passed 57, 349 and
+401 checks in 20, 16 and 80 s of CPU time. The ABORT0 of
+``abort_output`` landed after 120 of the 232 output beats with one output
+burst open, and ``quiesce_passes`` made 61 QUIESCE episodes.
 
 Job queue
 ---------
