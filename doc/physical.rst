@@ -77,18 +77,10 @@ both.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-Both builds were synthesized and timed whole at full size by ``make synth
-SYNTH_JOBS=2`` on the tree of ``e1b1079``, every unit from scratch. The
-figures are those of ``summary.txt``, each unit alone and then the linked
-block. Afterwards ``lip_seq`` (the non-finite count) and the CS
-``lip_phgen`` (the wide adder of the seed program, see "Gate-level runs")
-changed by one line each. On ``e14b29b`` ``make synth-rd SYNTH_UNITS=seq
-SYNTH_TIMING=units`` gave ``lip_seq`` 31,827 cells at +242.2 ps in the RD
-build, and ``make synth-cs SYNTH_UNITS="phgen seq" SYNTH_REUSE=1
-SYNTH_TIMING=units`` (reusing the CS ``lip_phgen`` netlist that ``make
-gls-unit-phgen-cs`` had just made on that tree) gave 31,777 cells at +259.6
-ps and 394,625 cells at +276.1 ps. The table keeps the ``e1b1079`` figures,
-and the linked block was not timed again. The units that were cut into modules of their own for layout (the
+Both builds were synthesized and timed whole at full size by one ``make
+synth SYNTH_JOBS=2`` on the release RTL (``b7c61ef``), every unit from
+scratch. The figures are those of ``summary.txt``, each unit alone and then
+the linked block. The units that were cut into modules of their own for layout (the
 multiply lane of ``lip_spmul``, the power path of ``lip_out``, the tap
 multipliers and adder tree of ``lip_rcmc`` and the CS geometry engine of
 ``lip_phgen``) are synthesized here whole. The cuts are at existing
@@ -110,8 +102,8 @@ registers, so each unit is the same cycle for cycle (see "Unit layout").
    * - ``lip_phgen``
      - 230,577
      - +490.8
-     - 394,436
-     - +305.4
+     - 394,625
+     - +276.1
    * - ``lip_rcmc``
      - 371,475
      - +669.1
@@ -123,10 +115,10 @@ registers, so each unit is the same cycle for cycle (see "Unit layout").
      - 110,343
      - +406.6
    * - ``lip_seq``
-     - 31,735
-     - +226.9
-     - 31,843
-     - +194.0
+     - 31,827
+     - +242.2
+     - 31,777
+     - +259.6
    * - ``lip_ingest``
      - 65,306
      - +993.9
@@ -163,10 +155,10 @@ registers, so each unit is the same cycle for cycle (see "Unit layout").
      - 1,378
      - +988.6
    * - whole block, linked
-     - 1,565,892 (511 macros)
+     - 1,565,984 (511 macros)
      - +448.6
-     - 1,403,331 (431 macros)
-     - +305.4
+     - 1,403,454 (431 macros)
+     - +276.1
    * - worst path into a unit from another unit or a port
      - (a port into ``lip_csr``)
      - +556.7
@@ -178,19 +170,19 @@ path between units. The linked RD block has its worst path inside
 ``lip_ct``, from the position counter of the write-combining buffer to the
 address pins of one of its RAM macros, +448.6 ps as in ``lip_ct`` alone. The
 linked CS block has its worst path in the seed program of the CS geometry
-engine, +305.4 ps as in ``lip_phgen`` alone. In both builds the worst path
+engine, +276.1 ps as in ``lip_phgen`` alone. In both builds the worst path
 into a unit starts at a port of the block and enters ``lip_csr`` with the
 slack of its APB read path alone. The worst path between two
-units runs from ``lip_csr`` into ``lip_seq``, +1,041.7 ps in the RD build
-and +1,002.4 ps in the CS build.
+units runs from ``lip_csr`` into ``lip_seq``, +1,041.1 ps in the RD build
+and +1,070.5 ps in the CS build.
 
 ``lip_seq`` has the least slack of any unit alone, from the staging bank
-port (``job.stage``) into the completion record store, with +226.9 ps in
-the RD build and +194.0 ps in the CS build. Alone, that port is given the
+port (``job.stage``) into the completion record store, with +242.2 ps in
+the RD build and +259.6 ps in the CS build. Alone, that port is given the
 900 ps input delay of ``constraint.sdc``. In the linked block it is driven
 by ``lip_csr``, and every path into ``lip_seq`` has over 1 ns to spare.
-``lip_seq`` has 31,735 cells and 2 macros in the RD build, against 72,454
-cells before its parameter sets moved from flip-flops into a slot RAM.
+``lip_seq`` has 31,827 cells and 2 macros in the RD build. Its parameter
+sets sit in a slot RAM, where flip-flops took 72,454 cells.
 
 The other worst paths inside a unit are these. In the RD ``lip_phgen`` the
 path runs from the state register of the geometry engine to the remainder
@@ -205,37 +197,30 @@ from an input port to an output port (``apb.paddr`` to ``apb.prdata``,
 ``phasor1.valid`` to ``in.ready``), and such a path gets the 1,150 ps left
 between the two port delays.
 
-Each build has one geometry engine (``lip_phgen_geo``) in ``lip_phgen``,
-where the RD build used to have four and the CS build three. One engine is
-enough to keep pass C and S2 at full rate from 1,024 range samples up (see
-the design document), and the hierarchy of this run shows that there is
-exactly one. The elaborated unit (``unit_phgen.il``) contains
+Each build has one geometry engine (``lip_phgen_geo``) in ``lip_phgen``.
+One engine is enough to keep pass C and S2 at full rate from 1,024 range
+samples up (see the design document), and the hierarchy of this run shows
+that there is exactly one. The elaborated unit (``unit_phgen.il``) contains
 one ``lip_phgen_geo`` cell in each build, ``g_rd.u_geo`` in the RD
 build and ``g_cs.u_cs.u_geo.u_geo`` in the CS build, where it sits in the one
 ``lip_phgen_cs_geo`` beside the seed program. In the flattened netlist
-(``unit_phgen.v``) every name of the engine carries that one prefix. The
-change took ``lip_phgen`` from 316,107 to 230,577 cells in the RD build
-(``2ff6055`` before) and from 649,855 to 394,436 cells in the CS build
-(``9ea4ea4`` before).
+(``unit_phgen.v``) every name of the engine carries that one prefix.
 
-``make synth-phgen-cs`` times one split CS geometry engine alone. On the RTL
-of ``7def1a6`` it missed 3.0 ns by 448.7 ps, because every path from the
-``log2_np`` input ran through the centroid rounding and bin arithmetic of
-``lip_phgen_geo`` into its multiplier operand register ``mul_a``, 2.49 ns of
-logic behind the 900 ps input budget. The engines now load the bin and the job
-words into registers of their own in the cycle after ``start`` (see
-"Streams between units" in the design document), so that arithmetic starts at
-a register and no timing exception is needed. On the RTL of ``6eb1840``
-``make synth-phgen-cs`` meets 3.0 ns with +151.1 ps (121,348 cells). Its worst
-path lies inside the seed program, from ``f0`` through the 64-bit seed sum
-into ``seeds.phase3``. ``make synth-phgen`` on the same RTL gave +279.6 ps
-for ``lip_phgen`` at ``LOG2_N`` 10 (307,151 cells, four engines), from the
-state register of geometry engine 3 to the remainder of its square root and
-division, and +1,005.3 ps for ``lip_spmul`` (59,340 cells). On the RTL of
-``5004ae3``, with one engine per build, ``make synth-phgen`` gives +356.1 ps
-for ``lip_phgen`` (223,490 cells) and +1,005.3 ps for ``lip_spmul``, and
-``make synth-phgen-cs`` gives +151.1 ps (121,348 cells) as before, since the
-engine itself did not change.
+``make synth-phgen-cs`` times one split CS geometry engine alone, with
+its ports budgeted by ``constraint.sdc``. The engines load the bin and the
+job words into registers of their own in the cycle after ``start`` (see
+"Streams between units" in the design document), so that the arithmetic
+starts at a register and the 900 ps input budget of a port needs no timing
+exception. On the RTL of ``5004ae3``, whose RD engine is that of the
+release and whose CS seed program still had the wide adder that the
+release changed (see "Gate-level results"), ``make synth-phgen-cs`` met
+3.0 ns with +151.1 ps (121,348 cells), with its worst path inside the seed
+program from ``f0`` through the 64-bit seed sum into ``seeds.phase3``. On
+the release RTL the CS engine is timed inside the whole ``lip_phgen`` by
+``make synth`` (+276.1 ps above), and ``make synth-phgen-cs`` was not run
+again. On ``5004ae3`` ``make synth-phgen`` gives
++356.1 ps for ``lip_phgen`` at ``LOG2_N`` 10 (223,490 cells) and +1,005.3
+ps for ``lip_spmul``.
 
 Each timing step checks its constraints before it reports. The reference pin
 of the port delays must be the clock pin of a flip-flop on ``clk``, not of a
@@ -255,21 +240,18 @@ so the false path from ``rst_n`` leaves them with no timed path and
 ``check_setup`` reports. In layout ``rst_n`` is timed, and both outputs are
 constrained there.
 
-Unit synthesis is one Yosys process per unit. The run above shared six
-cores with several layouts and other builds (a load of 20 to 36 on eight
-cores, and up to 27 GB of swap in use), so its wall times are long for the
-work done. Yosys took 2,836 s for the RD build
-and 2,284 s for the CS build, two units at a time, and the whole run took
-4,633 s and 3,409 s. The longest units were the two FFTs (709 s and 1,295 s
-in the RD build, 994 s and 980 s in the CS build, about 1.2 GB each),
-``lip_phgen`` (1,020 s and 0.95 GB in the RD build, 1,233 s and 1.32 GB in
-the CS build), ``lip_out`` (605 s and 555 s) and ``lip_rcmc`` (531 s,
-1.20 GB). Every other unit took under 230 s and 0.4 GB. Timing a unit alone
-took 5 to 74 s and at most 1.43 GB (the CS ``lip_phgen``). Timing the linked
-block is the largest single step, 1,443 s and 5.40 GB for the RD build and
-906 s and 4.57 GB for the CS build. With three engines the CS ``lip_phgen``
-needed 2.55 GB in earlier runs. These figures count when choosing
-``SYNTH_JOBS`` on a shared machine.
+Unit synthesis is one Yosys process per unit. The run above shared eight
+cores with three layouts, a gate-level simulation and test builds (a load
+of 10 to 13), so its wall times are long for the work done. Yosys took
+977 s for the RD build and 1,414 s for the CS build, two units at a time,
+and the whole run took 2,414 s and 2,445 s. The longest units were the two
+FFTs (310 s and 353 s in the RD build, 687 s and 688 s in the CS build,
+about 1.2 GB each), ``lip_phgen`` (278 s and 0.96 GB in the RD build, 670 s
+and 1.56 GB in the CS build), ``lip_rcmc`` (247 s, 1.23 GB) and ``lip_out``
+(227 s and 243 s). Every other unit took under 100 s and 0.4 GB. Timing
+the linked block is the largest single step, 1,115 s and 5.51 GB for the
+RD build and 837 s and 4.93 GB for the CS build. These figures count when
+choosing ``SYNTH_JOBS`` on a shared machine.
 
 The CS ``lip_phgen`` once missed 3.0 ns by 69.8 ps at reduced size in the
 shift and subtract of its geometry engines, which now register the shift
@@ -1504,7 +1486,7 @@ Cell counts are from the flow's own synthesis step
 * ``seq`` and ``phgen_cs_seed`` on the RTL of this tree. Their passing rows
   are from RTL one line older (the non-finite count of ``lip_seq``, and the
   wide adder of ``lip_phgen_cs_seed``, whose netlist of that row therefore
-  computes wrong seeds, see "Gate-level runs").
+  computes wrong seeds, see "Gate-level results").
 * ``phgen_sincos``, ``phgen_cs_lane`` and ``out_wr``, whose runs were
   stopped in detailed routing for memory.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,

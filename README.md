@@ -416,13 +416,8 @@ layout is named):
 
 Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
 timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
-and timed whole. Both builds are from `make synth SYNTH_JOBS=2` on the tree
-of `e1b1079`, every unit synthesized from scratch, except the rows of
-`lip_seq` and the CS `lip_phgen`, whose RTL changed afterwards by one line
-each (the non-finite count and the wide adder of the seed program). These
-were synthesized and timed alone again on `e14b29b` (`make synth-rd
-SYNTH_UNITS=seq SYNTH_TIMING=units`, `make synth-cs SYNTH_UNITS="phgen seq"
-SYNTH_TIMING=units`), and the linked rows are from `e1b1079`:
+and timed whole. Both builds are from one `make synth SYNTH_JOBS=2` on the
+release RTL (commit `b7c61ef`), every unit synthesized from scratch:
 
 | Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
 | --- | --- | --- | --- | --- |
@@ -438,16 +433,17 @@ SYNTH_TIMING=units`), and the linked rows are from `e1b1079`:
 | `lip_csr` | 13,716 | +556.7 ps | 13,283 | +466.3 ps |
 | `lip_axi` | 12,035 | +684.1 ps | 12,065 | +759.5 ps |
 | `lip_route` | 1,381 | +991.2 ps | 1,378 | +988.6 ps |
-| whole block, linked | 1,565,892 cells, 511 macros | +448.6 ps (in `lip_ct`) | 1,403,331 cells, 431 macros | +305.4 ps (in `lip_phgen`) |
+| whole block, linked | 1,565,984 cells, 511 macros | +448.6 ps (in `lip_ct`) | 1,403,454 cells, 431 macros | +276.1 ps (in `lip_phgen`) |
 | worst path into any unit from another unit or a port | | +556.7 ps (a port into `lip_csr`) | | +466.3 ps (a port into `lip_csr`) |
-| worst path between two units | | +1,041.7 ps (`lip_csr` into `lip_seq`) | | +1,002.4 ps (`lip_csr` into `lip_seq`) |
+| worst path between two units | | +1,041.1 ps (`lip_csr` into `lip_seq`) | | +1,070.5 ps (`lip_csr` into `lip_seq`) |
 
 Every unit of both builds met 3.0 ns alone and linked, and so did every
 path between units. `lip_seq` has the least slack alone, on paths from its
 staging port, which the constraints give a 900 ps input delay. Linked, that
 port is driven by `lip_csr` and the same paths have over 1 ns to spare.
 `lip_phgen` contains one geometry engine in each build. The run took
-4,633 s (RD) and 3,409 s (CS) on a shared machine (see `doc/physical.rst`).
+2,414 s (RD) and 2,445 s (CS) on a machine shared with three layouts and
+test builds (see `doc/physical.rst`).
 
 Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
 ports timed from the clock pin of the unit's first flip-flop, hold repaired
