@@ -360,6 +360,7 @@ task test_regmap();
     apb.transfer(0, 16'(address), 32'h0, 4'h0, value, error);
     check(!error, $sformatf("pslverr on reading %s", rows[i].name));
     if (rows[i].access != RegWo) check_equal(value, rows[i].reset_value, {rows[i].name, " reset"});
+    else check_equal(value, 0, {rows[i].name, " reads as 0"});
     if (header_reset(rows[i].name, header_value))
       check_equal(value, header_value, {rows[i].name, " reset against the header"});
   end

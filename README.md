@@ -657,9 +657,6 @@ finished, so this tree is not a release.
 - SUBMIT does not check that the channel's ring holds the whole segment
   (2^`LOG2_SLOTS` at least N_p). `doc/interface.rst` makes this a rule for
   firmware, and no test runs a job on a shorter ring.
-- The read value of the write-only registers (`CMD`, `DONE_POP`) is not
-  given by the interface specification, so `test-top-regmap` checks only
-  their addresses.
 - `make test-top-large` (a 16,384 x 512 job after a 1,024 x 512 one) runs
   outside `make test` because it is too long for CI. It passes bit-exact
   at every pass of both jobs and took 50 minutes on the shared machine. Both
