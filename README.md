@@ -337,6 +337,9 @@ RD build, top level:
 | `test-top-chain_generated` | 256 x 256 random scene with the reference chirp generated from the geometry words and the window table (REPLICA 0), every pass compared | bit-exact at every pass; SQNR 132.47 dB (23 checks) | at least 110 dB |
 | `test-top-flagged_slots` | 256 x 256 job on a segment with 16 pulses dropped for overflow, one slot with a write error and 100 slots left from the previous lap by a resynchronization | ring equal to the ingest model; bit-exact at every pass on the ring as it stands; DONE_SLOT_BAD 117 as in the model (38 checks) | |
 | `test-top-nonfinite` | two 256 x 256 jobs, +infinity and then 2^(128 - e) in one azimuth window entry | bit-exact at every pass; DONE_NONFINITE 25,344 and 21,744, as the model counts | |
+| `test-top-abort_output` | ABORT0 in pass D of a channel 0 power job with an output burst open, a channel 0 job queued behind it and a channel 1 job after both | records in the specified order, both ABORTED; no write without its B at the record; nothing outside the stopped job's rows written; the channel 1 job bit-exact at every pass (57 checks) | |
+| `test-top-quiesce_passes` | QUIESCE in every pass of a job, while its segment streams in, and around RESUME at each hold | nothing outstanding at each QUIESCED, no AR or AW while quiesced, every pass bit-exact, no pulse dropped (349 checks, 61 QUIESCE spells) | |
+| `test-top-pop_end` | DONE_POP from 3 cycles before to 1 cycle after a job's record fills the 16-record store | records in the specified order, the oldest removed, none lost (401 checks) | |
 | `test-top-abort_reads` | reads outstanding (AR minus last R beats) when ABORT0 lands in pass B while channel 1 ingests | 128; the channel 1 job bit-exact at every pass | at least 128 |
 | `test-top-point2k`, `test-top-random2k` | reads in flight at most (the "reads in flight" figure each run prints) | 226 in each | at least 128 |
 
