@@ -17,9 +17,9 @@ target such as ``test-ingest`` runs both builds (``test-ingest-rd`` and
 ``test-ingest-cs``). Proofs are named as ``make formal`` prints them, and the
 ``seq_*`` proofs take the RD build of ``lip_seq`` with eight slots and
 parameter sets cut to two rows. Assertions are named by their label in the
-bound checker. ``lip_seq_chk`` and ``lip_phgen_geo_chk`` run in every
-simulation that builds their unit, every top-level test included, while
-``lip_csr_chk`` is bound only in ``test-csr``.
+bound checker. ``lip_seq_chk``, ``lip_csr_chk`` and ``lip_phgen_geo_chk``
+run in every simulation that builds their unit, every top-level test
+included.
 
 Every test and proof named in the table passed in the ``.ci/run`` of commit
 ``7137aed`` that the README gives under "CI time". The check of
@@ -261,7 +261,7 @@ the physical notes give the runs behind their figures.
        (every wait equal to the specified cycles and at most 73),
        ``copy_busy_while_owed`` and ``copy_busy_bounded`` in
        ``lip_seq_chk``, and ``wait_only_after_copy_request`` and
-       ``copy_wait_bounded`` in ``lip_csr_chk`` (``test-csr`` only)
+       ``copy_wait_bounded`` in ``lip_csr_chk``
    * - DR17
      - ABORT of a channel lands during its job's first load. The job is
        treated as queued, so its slot is freed and a record written, while

@@ -15,6 +15,7 @@ rtl/if/lip_raw_if.sv
 -f rtl/common/files.f
 -f rtl/axi/files.f
 -f rtl/csr/files.f
+-f rtl/csr/chk.f
 -f rtl/seq/files.f
 -f rtl/seq/chk.f
 -f rtl/ingest/files.f
@@ -27,4 +28,5 @@ rtl/if/lip_raw_if.sv
 -f rtl/rcmc/chk.f
 -f rtl/out/files.f
 -f rtl/dce/files.f
+-f rtl/dce/chk.f
 rtl/lip_top.sv

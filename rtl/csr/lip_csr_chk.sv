@@ -1,3 +1,4 @@
+`ifndef SYNTHESIS
 // APB4 protocol checks on the register port, bound into lip_csr
 module lip_csr_chk (
     input logic clk,
@@ -88,3 +89,4 @@ bind lip_csr lip_csr_chk u_csr_chk (
     .pready(apb.pready),
     .pslverr(apb.pslverr)
 );
+`endif

@@ -1,3 +1,4 @@
+`ifndef SYNTHESIS
 // Raw tap, write port and busy rules of lip_dce
 module lip_dce_chk
   import lip_pkg::*;
@@ -175,3 +176,4 @@ bind lip_dce lip_dce_chk #(
     .acc_raddr(acc_raddr),
     .acc_we(acc_we)
 );
+`endif
