@@ -331,7 +331,7 @@ RD build, top level:
 | `test-top-ingest` | both channels from the digitizer ports: a start inside a pulse, stalls, short and long pulses, gaps, duplicates, a resynchronization, a count restart at 0 and the 32-bit wrap, an ingest write error, ring overflow and a reset inside a pulse, then two jobs on segments with and without a dropped and an errored slot | rings, status words, counters and interrupts as specified; the job on the clean segment ends clean, the other with SLOT_BAD and `DONE_SLOT_BAD` 46 (126 checks) | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
-| `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs; 23.4 million cycles in 50 minutes | |
+| `test-top-large` | 1,024 x 512 job, then a 16,384 x 512 job | bit-exact at every pass of both jobs (34 checks); 23,432,463 cycles in 3,588 s | |
 | `test-top-read_error` | channel 1 job after a read error stopped the channel 0 job | bit-exact at every pass | |
 | `test-top-pass_write_error` | error responses on the writes of four channel 1 jobs: work buffer in pass A (SLVERR), work buffer in pass B (DECERR), centroid results (DECERR), output image (SLVERR); then a channel 0 256 x 256 job | each job ends with WRITE_ERR, its ERR_RESP and the first failing burst in DONE_ERR_ADDR, no output burst before pass D; the last job bit-exact at every pass (68 checks) | |
 | `test-top-chain_generated` | 256 x 256 random scene with the reference chirp generated from the geometry words and the window table (REPLICA 0), every pass compared | bit-exact at every pass; SQNR 132.47 dB (23 checks) | at least 110 dB |
@@ -565,25 +565,18 @@ finished, so this tree is not a release.
   block synthesized at `LOG2_N = 9` with the five largest datapath units
   (`lip_fft` twice, `lip_rcmc`, `lip_phgen`, `lip_out`) kept at RTL,
   because the whole netlist does not fit in memory in either simulator
-  here. On this RTL `make gls-top-reset` passes (294 checks, commit
-  `8886a66`). On the tree of `e1b1079` `make gls-top-chain` passes the
-  `preload` job through every pass at 512 x 512 (22 checks, SQNR 131.71 dB,
-  601,425 cycles in 3,048 s) and `make gls-unit-fft` passes at `LOG2_N =
-  12` (84 checks). That RTL differs from this one in one line of `lip_seq`
-  (the non-finite count), which is in the top-level netlist, and one line of
-  `lip_phgen_cs_seed`, which is not, and `make gls-top-chain` has not been
-  run again. `lip_rcmc`, the RD `lip_phgen` and
-  `lip_out` passed their own unit tests on their own netlists on earlier
-  trees whose RTL of these units is current (`make gls-unit-rcmc`, 278,036
-  checks, `make gls-unit-phgen`, 249,181 checks, `make gls-unit-out`, 517
-  checks). On `e1b1079` `make gls-unit-phgen-cs` failed with 1 check passed
-  and 1,000 failed although the same test passes on RTL: the Yosys
-  `read_slang` front end sign-extends a part-select of a variable of a
-  signed typedef in a cast, which the wide adder of `lip_phgen_cs_seed`
-  used, so that netlist computed wrong seeds. The adder now zero-extends by
-  concatenation, and on this RTL (`e14b29b`) `make gls-unit-phgen-cs`
-  passes with the checks and cycles of the RTL run (1,155,441 checks,
-  514,882 cycles, see `doc/physical.rst`).
+  here. On the release RTL `make gls-top-reset` passes (294 checks, commit
+  `8886a66`) and `make gls-top-chain` passes the `preload` job through every
+  pass at 512 x 512 (22 checks, SQNR 131.71 dB, 601,425 cycles in 2,649 s,
+  commit `b7c61ef`). The five units kept at RTL pass their own unit tests
+  on their own netlists, each on a tree whose RTL of that unit is the
+  release's (`make gls-unit-fft`, 84 checks at `LOG2_N = 12`, `make
+  gls-unit-rcmc`, 278,036 checks, `make gls-unit-phgen`, 249,181 checks,
+  `make gls-unit-phgen-cs`, 1,155,441 checks, `make gls-unit-out`, 517
+  checks). The Yosys `read_slang` front end sign-extends a part-select of a
+  variable of a signed typedef inside a cast, so the RTL avoids that form
+  (the wide adder of `lip_phgen_cs_seed` zero-extends by concatenation),
+  see "Gate-level results" in `doc/physical.rst`.
 - CI time. The two-core run of this tree's checks took 3,960 s (66
   minutes) beside other work and ended in a failure that the next commit
   fixed (see "CI time"), so no two-core `.ci/run` of the final tree has
@@ -651,10 +644,12 @@ finished, so this tree is not a release.
   RD job takes 2.573 cycles per pixel against 2.280 with ingest idle, and
   in the CS build (`make test-top-cs_collect`) S1 takes 0.583 against
   0.504. A page-long ingest burst holds the shared W channel in front of
-  the corner-turn writer. Cutting RD ingest bursts to eight beats brought
-  the RD job to 2.304 in a trial, but the top-level ingest test's
-  `WRITE_ERRORS` expectations assume page-long bursts, so the change is not
-  in this tree. At the sample rate of collection the timed 2,048 x 2,048
+  the corner-turn writer. Shorter RD ingest bursts (eight beats) brought
+  the RD job to 2.304 cycles per pixel on a copy of the RTL, but they change
+  the number of error responses that `WRITE_ERRORS` counts for one failing
+  page, and `test-top-ingest` expects the count of the page-long bursts
+  that the ingest notes describe, so the change was not taken. At the sample rate of
+  collection the timed 2,048 x 2,048
   jobs stay at 2.415 (RD) and 1.995 (CS) cycles per pixel, within the 2.8
   required.
 - SUBMIT does not check that the channel's ring holds the whole segment
@@ -662,7 +657,8 @@ finished, so this tree is not a release.
   firmware, and no test runs a job on a shorter ring.
 - `make test-top-large` (a 16,384 x 512 job after a 1,024 x 512 one) runs
   outside `make test` because it is too long for CI. It passes bit-exact
-  at every pass of both jobs and took 50 minutes on the shared machine. Both
+  at every pass of both jobs (34 checks) and took 3,588 s on the shared
+  machine, on the release RTL (commit `b7c61ef`). Both
   size tests change the size along range only, with 512 pulses, because the
   scene's aperture needs N_p of at least 512 and 16,384 x 16,384 would take
   hours.
