@@ -279,12 +279,11 @@ The work area is ``build/pnr/<unit>/``, and the flow's console output is in
 Several layouts can run side by side, each from its own clone of the tree
 and in its own work area. A layout stays under 1 GB until detailed routing,
 where it grows to between 4.6 GB (``lip_route``, 4,143 cells) and 8.0 GB
-(``lip_csr``, 18,420 cells on a die sized by its pins), and earlier rounds
-saw 8.8 GB for ``rcmc_sum`` and more than 10.8 GB for ``lip_seq``. Three
-layouts with two router threads each fit in 24 GB beside test builds, when
-a new one is started only while 10 GB are free. Five at once ran the
-machine out of memory in an earlier round, and the kernel killed the router
-of ``rcmc_sum``.
+(``lip_csr``, 18,420 cells on a die sized by its pins), and to 19.6 GB for
+``ct`` (54,488 cells, 40 macros), see the Peak memory column of the layout
+table. Three layouts of up to 50,000 cells with two router threads each fit
+in 24 GB of memory with 24 GB of swap beside test builds. Five at once ran
+the machine out of memory, and the kernel killed one router.
 
 Datapath units are laid out at a reduced line length, because their RAMs
 grow with ``LOG2_N`` while their logic hardly changes. The control units
@@ -547,10 +546,9 @@ the insertion delay at WC is about 1.5 times that at BC. At BC a register
 early in the tree launched its output some 20 to 50 ps before the virtual
 clock's edge, so every output driven straight from a register needed hold
 buffers. ``lip_csr`` took 3,204 of them and ``lip_axi`` 4,133, where they
-need none and 522 now (see "Layout results"). ``make pnr-ports`` times a
+need none and 522 with the reference pin (see "Layout results"). ``make pnr-ports`` times a
 finished layout again in OpenSTA with its extracted parasitics, changing
-only the port constraints, and its figures for this round's layouts are
-under "Layout results". Each of its modes is a run of its own, because
+only the port constraints, and its figures are under "Layout results". Each of its modes is a run of its own, because
 OpenSTA 3.1 crashes when port delays with a reference pin are removed.
 
 There is no timing exception in the layout runs. The only one anywhere is
@@ -807,24 +805,20 @@ and ``b[3]`` widened to 5 bits gives 31. The same selects give 8 when ``b``
 is declared ``logic signed [11:0]``, ``int`` or ``integer``, or when the
 select is written ``unsigned'(b[3:0])`` or ``{1'b0, b[3:0]}``.
 
-The adder now zero-extends its chunks by concatenation, and the row above
-is the run on that RTL, with a netlist synthesized again. Every other
+The adder zero-extends its chunks by concatenation, and the row above is
+the run on that RTL, with a netlist synthesized again. Every other
 select of a ``wide_t`` variable in ``lip_phgen_cs_seed`` is a single sign
 bit used as a condition or a 64-bit select assigned to a 64-bit variable,
 where the front end's sign has no effect. A search of ``rtl/`` finds no
 other file that selects bits of a variable of a signed typedef.
 ``lip_dce`` and ``lip_dce_pair`` declare signed typedefs too, but select
 only whole elements of packed arrays of them, which are signed in
-SystemVerilog as well. The netlists of ``make synth-cs`` in the synthesis
-table and of the ``phgen_cs_seed`` layout row before this change carry the
-fault, and their cell counts and slacks stand for the fixed RTL only as an
-estimate (the fix removes one sign extension).
+SystemVerilog as well. The synthesis table and the ``phgen_cs_seed``
+layout row are from the fixed RTL.
 
 On ``e1b1079`` Verilator peaked at 6.25 GB on this netlist, close to the
-6.3 GB expected from 5.3 kB per flattened cell, and 5.84 GB on ``e14b29b``. An earlier attempt on the tree of ``020883b``
-had been stopped at 5.52 GB by a 5.5 GB limit on that run. The recipe itself
-sets no memory limit, so it was not changed. With 40 GB of swap the machine
-held this step beside the other runs.
+6.3 GB expected from 5.3 kB per flattened cell, and 5.84 GB on ``e14b29b``.
+The recipe sets no memory limit.
 
 The synthesis for these runs is fast next to the simulation of the whole
 block. Verilator needs about 5 to 6.5 kB per flattened cell (5.0 kB for
