@@ -193,60 +193,64 @@ int tb_reg_constant(const char *name, int *value)
     return -1;
 }
 
-/* A name is REGISTER or REGISTER.FIELD, and gives address, lsb and width */
-int tb_reg_lookup(const char *name, int *address, int *lsb, int *width)
+/* Header entry of a name, REGISTER or REGISTER.FIELD */
+static const struct entry *map_find(const char *name)
 {
     size_t i;
 
-    for (i = 0; i < sizeof map / sizeof map[0]; i++) {
-        unsigned mask = map[i].mask;
-        int low = 0, count = 0;
+    for (i = 0; i < sizeof map / sizeof map[0]; i++)
+        if (!strcmp(map[i].name, name))
+            return &map[i];
+    return NULL;
+}
 
-        if (strcmp(map[i].name, name))
-            continue;
-        while (!(mask & 1u) && low < 32) {
-            mask >>= 1;
-            low++;
-        }
-        while (mask & 1u) {
-            mask >>= 1;
-            count++;
-        }
-        *address = (int)map[i].address;
-        *lsb = low;
-        *width = count;
-        return 0;
+/* Address, lsb and width of a name, from the lowest run of ones of its mask */
+int tb_reg_lookup(const char *name, int *address, int *lsb, int *width)
+{
+    const struct entry *found = map_find(name);
+    unsigned mask;
+    int low = 0, count = 0;
+
+    if (!found) {
+        fprintf(stderr, "tb_reg_lookup: %s is not in the register header\n", name);
+        return -1;
     }
-    fprintf(stderr, "tb_reg_lookup: %s is not in the register header\n", name);
-    return -1;
+    mask = found->mask;
+    while (!(mask & 1u) && low < 32) {
+        mask >>= 1;
+        low++;
+    }
+    while (mask & 1u) {
+        mask >>= 1;
+        count++;
+    }
+    *address = (int)found->address;
+    *lsb = low;
+    *width = count;
+    return 0;
 }
 
 /* The whole header mask of a name, so that stray bits outside the lowest run
    of ones, which tb_reg_lookup does not see, still show */
 int tb_reg_mask(const char *name, int *mask)
 {
-    size_t i;
+    const struct entry *found = map_find(name);
 
-    for (i = 0; i < sizeof map / sizeof map[0]; i++) {
-        if (strcmp(map[i].name, name))
-            continue;
-        *mask = (int)map[i].mask;
-        return 0;
+    if (!found) {
+        fprintf(stderr, "tb_reg_mask: %s is not in the register header\n", name);
+        return -1;
     }
-    fprintf(stderr, "tb_reg_mask: %s is not in the register header\n", name);
-    return -1;
+    *mask = (int)found->mask;
+    return 0;
 }
 
 /* The SHIFT macro of a field, which must be the lowest bit of its mask */
 int tb_reg_shift(const char *name, int *shift)
 {
-    size_t i;
+    const struct entry *found = map_find(name);
 
-    for (i = 0; i < sizeof map / sizeof map[0]; i++) {
-        if (strcmp(map[i].name, name) || map[i].shift < 0)
-            continue;
-        *shift = map[i].shift;
-        return 0;
-    }
-    return -1;
+    if (!found || found->shift < 0)
+        return -1;
+    *shift = found->shift;
+    return 0;
 }
