@@ -433,7 +433,8 @@ top-level testbenches.
        constants against the specification's tables, reset value through the
        APB port (also against the reset value the header gives, from its
        reset constants, ``LIP_BUILD_RD``/``LIP_BUILD_CS`` and
-       ``STATUS.IDLE``), read-only registers unchanged by writes, read-write
+       ``STATUS.IDLE``), write-only registers reading 0, read-only registers
+       unchanged by writes, read-write
        registers keep exactly their field bits, and every word address up to
        0x3FC, a few beyond and the unaligned addresses inside each register
        answer with ``pslverr`` and read 0 exactly when the tables do not list

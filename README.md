@@ -327,7 +327,7 @@ RD build, top level:
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
 | `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 2 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
 | `test-top-regs` | reset values and access types of the registers, byte strobes, write-one-to-clear, unmapped and unaligned addresses, a refused channel configuration, commands with nothing to act on, and an access in the first cycle after reset | as specified (203 checks) | |
-| `test-top-regmap` | every register of the interface specification through the APB port at its `sw/lip_regs.h` address, every field position, whole mask, shift macro and constant of the header against the specification's tables, and every word address up to 0x3FC (with a few beyond and the unaligned addresses inside each register) | addresses, field positions and masks, reset values (also against the reset values the header gives: its reset constants, BUILD from `LIP_BUILD_RD`/`LIP_BUILD_CS`, STATUS from `STATUS.IDLE`), write behaviour, and `pslverr` with read data 0 exactly on the unlisted addresses, as specified (2,305 checks, and 2,305 in `test-top-cs_regmap`) | |
+| `test-top-regmap` | every register of the interface specification through the APB port at its `sw/lip_regs.h` address, every field position, whole mask, shift macro and constant of the header against the specification's tables, and every word address up to 0x3FC (with a few beyond and the unaligned addresses inside each register) | addresses, field positions and masks, reset values (also against the reset values the header gives: its reset constants, BUILD from `LIP_BUILD_RD`/`LIP_BUILD_CS`, STATUS from `STATUS.IDLE`), write-only registers reading 0, write behaviour, and `pslverr` with read data 0 exactly on the unlisted addresses, as specified (2,307 checks, and 2,307 in `test-top-cs_regmap`) | |
 | `test-top-ingest` | both channels from the digitizer ports: a start inside a pulse, stalls, short and long pulses, gaps, duplicates, a resynchronization, a count restart at 0 and the 32-bit wrap, an ingest write error, ring overflow and a reset inside a pulse, then two jobs on segments with and without a dropped and an errored slot | rings, status words, counters and interrupts as specified; the job on the clean segment ends clean, the other with SLOT_BAD and `DONE_SLOT_BAD` 46 (126 checks) | |
 | `test-top-stats` | ingest counters, mean and power sums and rings of both channels after gaps, duplicates, resyncs, overflow, short, long and empty pulses, stalls, W backpressure, disable and reset | every counter and ring word equal to the C ingest model | |
 | `test-top-sizes` | 1,024 x 512 job, then `CH0_CFG` changed by its rule and a 4,096 x 512 job | bit-exact at every pass of both jobs | |
