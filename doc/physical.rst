@@ -813,8 +813,8 @@ where the front end's sign has no effect. A search of ``rtl/`` finds no
 other file that selects bits of a variable of a signed typedef.
 ``lip_dce`` and ``lip_dce_pair`` declare signed typedefs too, but select
 only whole elements of packed arrays of them, which are signed in
-SystemVerilog as well. The synthesis table and the ``phgen_cs_seed``
-layout row are from the fixed RTL.
+SystemVerilog as well. The synthesis table is from the fixed RTL. The
+``phgen_cs_seed`` layout row is not (see "Not laid out").
 
 On ``e1b1079`` Verilator peaked at 6.25 GB on this netlist, close to the
 6.3 GB expected from 5.3 kB per flattened cell, and 5.84 GB on ``e14b29b``.
@@ -1474,15 +1474,21 @@ The following have no layout under the current constraints.
 Cell counts are from the flow's own synthesis step
 (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
-* ``ingest_cs_chan`` on the RTL of this tree, still in detailed routing
-  when this tree was written (see above). Its passing row is from a trial
-  RTL with a deeper burst descriptor FIFO in the ingest writer.
-* ``seq`` and ``phgen_cs_seed`` on the RTL of this tree. Their passing rows
-  are from RTL one line older (the non-finite count of ``lip_seq``, and the
-  wide adder of ``lip_phgen_cs_seed``, whose netlist of that row therefore
-  computes wrong seeds, see "Gate-level results").
-* ``phgen_sincos``, ``phgen_cs_lane`` and ``out_wr``, whose runs were
-  stopped in detailed routing for memory.
+* ``seq``, ``phgen_cs_seed`` and ``ingest_cs_chan`` on the release RTL.
+  Their passing rows are from older RTL: one line of ``lip_seq`` (the
+  non-finite count), the wide adder of ``lip_phgen_cs_seed``, whose netlist
+  of that row therefore computes wrong seeds (see "Gate-level results"),
+  and a deeper burst descriptor FIFO in the ingest writer. The three ran
+  again on ``b7c61ef``, side by side with ``make synth``, ``make
+  gls-top-chain`` and a two-core ``.ci/run``, and were still in detailed
+  routing when this tree was written (see "Layout results").
+* ``phgen_sincos`` (78,092 cells) and ``phgen_cs_lane`` (94,208 cells) are
+  above the 60,000 cells that a layout part may have, so each must be split
+  (the sine tables apart from the recurrence and rotation) before it is
+  laid out. Their earlier runs were stopped in detailed routing for memory.
+* ``out_wr`` (36,354 cells, 24 register-file macros) stopped in the power
+  grid at 45 % utilization and, at 30 %, in detailed routing for memory. It
+  has had no complete run.
 * ``lip_fft``, ``lip_rcmc``, ``lip_phgen`` and ``lip_out`` as whole units,
   each above 100,000 cells at every size (246,660, 371,075, 315,509 and
   101,500 cells in ``make synth-rd SYNTH_LOG2_N=8``). Their parts above
