@@ -839,20 +839,24 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every layout below ran under the constraints of "Constraints", with hold
-repaired to a 20 ps margin. Each ran from its own clone of the tree, at most
-three at a time with two router threads each (``PNR_CORES=2``) on six cores,
-beside test and synthesis builds held to the other two. ``route`` ran on
-the tree of commit ``17c725a``, the next five on ``269c3b9``, which adds
-only the utilization of ``phgen_cs_reduce``, and ``dce``, ``fft_stage`` and
-``phgen_cs_tiles_high`` on ``1c134d0``, ``phgen_geo`` on ``5cbf816``, with its input registers, and
-``rcmc_sum`` on ``5004ae3`` and ``phgen_cs_seed``, with its input
-registers, on ``ef672dc``. ``phgen_cs_seed`` needed four detailed-routing
-passes from 11,649 violations and was the slowest of the round.
-Later commits change no RTL that
-these layouts read, since the flow leaves out checker and bind files and
-the geometry engine changes of ``lip_phgen`` leave the tile products of the
-CS multiply as they were. Every figure was printed by
-``make pnr PNR_UNIT=<unit>``.
+repaired to a 20 ps margin, each from its own clone of the tree with two
+router threads (``PNR_CORES=2``) beside other layouts and builds. The rows
+ran on these trees: ``route`` on ``17c725a``; ``phgen_cs_reduce``,
+``out_power_range``, ``axi``, ``csr`` and ``out_power_lane`` on
+``269c3b9``; ``dce``, ``fft_stage`` and ``phgen_cs_tiles_high`` on
+``1c134d0``; ``phgen_geo`` on ``5cbf816``; ``rcmc_sum`` on ``5004ae3``;
+``phgen_cs_seed`` on ``ef672dc``; ``ingest_chan`` and ``phgen_cs_tiles`` on
+``69cdf34`` and ``rcmc_mul`` on ``580f078``; ``seq``, ``ct`` and
+``spmul_lane`` on ``d9a8b29``; ``out_pack``, ``fft_reorder``,
+``phgen_shift`` and ``rcmc_shift`` on ``8813ab1``; ``spmul_rd_lane`` on
+``e1b1079``; and ``ingest_cs_chan`` on a copy of the RTL with a deeper
+burst descriptor FIFO in the ingest writer. Between each of these trees and
+the release, ``git diff`` of what the flow reads for the row shows only
+checker and bind files (which the flow leaves out), a comment in
+``lip_evt_if``, settings of other parts in ``config.mk`` and modules that
+the row's wrapper does not instantiate, except for ``seq``,
+``phgen_cs_seed`` and ``ingest_cs_chan`` (see "Not laid out"). Every
+figure was printed by ``make pnr PNR_UNIT=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -1133,37 +1137,18 @@ CS multiply as they were. Every figure was printed by
      - 19.6 GB
      - passed
 
-``ingest_chan``, ``phgen_cs_tiles`` and ``rcmc_mul`` ran together with
-``seq`` on the tree of ``69cdf34`` (``rcmc_mul`` on ``580f078``, which
-changes no RTL), four layouts and a full ``make synth`` on eight cores with
-a swap file. That ``seq`` run was lost when the machine stopped. ``seq``,
-``ct`` and ``spmul_lane`` then ran together on ``d9a8b29``. ``ct`` needed
-3,971 hold buffers, nearly all of them in front of its 40 macros (see "Hold
-repair in ``ct``").
-
-The last round added the parts ``out_pack``, ``fft_reorder``,
-``phgen_shift`` and ``rcmc_shift`` (on ``8813ab1``), which passed. It also
-started ``ingest_cs_chan``, ``spmul_rd_lane`` and a second ``ct`` on
-``e1b1079``, ``seq`` again on ``a792c40`` for its one-line change,
-``phgen_cs_seed`` again on ``e14b29b`` for the adder fix, and the new parts
-``phgen_sincos``, ``phgen_cs_lane`` and ``out_wr``, up to eleven at a time
-beside CI, the gate-level runs and ``make synth``. Their detailed routers
-together needed about 70 GB against 23 GB of memory and 49 GB of swap, and
-the kernel killed the second ``ct`` at half of its first routing pass.
-That run had served the hold analysis, which reads its clock tree step, and
-the passing ``ct`` row above is from ``d9a8b29``, whose ``lip_ct`` is the
-current one. ``phgen_sincos``, ``phgen_cs_lane``, ``out_wr`` and the second
-``phgen_cs_seed`` were then held and stopped in detailed routing to keep
-the others and CI from the same fate, so they measured nothing.
-``out_wr`` had first stopped in the power grid at 45 % (see below).
-``spmul_rd_lane`` passed after 202 minutes, most of them waiting on swap.
+``ct`` needed 3,971 hold buffers, nearly all of them in front of its 40
+macros (see "Hold repair in ``ct``"). ``spmul_rd_lane`` took 202 minutes,
+most of them waiting on swap beside eight other layouts, and
+``out_power_lane`` was held for 48.5 minutes at the end of global routing
+to keep memory for other runs, so 103 minutes of its wall time were
+running. Detailed routers of more than about 40 GB together, against 23 GB
+of memory and swap files beside it, either thrash or are killed, so we run
+at most three of the larger parts at once.
 
 ``phgen_cs_reduce`` first stopped in pin placement at 45 % utilization. Its
 3,151 ports need a die perimeter of 303 µm and 45 % gives 263 µm, so it
 runs at 30 %.
-``out_power_lane`` was held for 48.5 minutes at the end of global routing,
-to keep memory for ``csr`` and for the timing of the linked block in
-``make synth-rd``, so 103 minutes of its wall time were running.
 
 ``dce``, ``fft_stage`` and ``phgen_cs_tiles_high`` ran side by side, with
 four to six test and synthesis builds on the same eight cores. Their three
@@ -1189,13 +1174,13 @@ started at -59.7 ps on 126 such pins. ``phgen_cs_reduce``,
 a 50 ps margin, and falls from 21,606 to 18,420 cells.
 
 ``make pnr-ports`` times a finished layout again with its extracted
-parasitics, changing only the port constraints. On the layouts of this
-round it printed the figures below. The constraints as written and the
+parasitics, changing only the port constraints. On the layouts of ``route``,
+``axi`` and ``csr`` it printed the figures below. The constraints as written and the
 first flop give the same slack, as they should, and the split row is the
 bound for a neighbour anywhere on the unit's clock tree. Against the
-virtual clock 215 ps late, which the earlier rounds used, outputs driven
-from registers early in the tree miss hold at BC, which is where those
-rounds spent their hold buffers.
+virtual clock 215 ps late, which the constraints once used, outputs driven
+from registers early in the tree miss hold at BC, which is where the hold
+buffers of those layouts went.
 
 .. list-table::
    :header-rows: 1
@@ -1254,21 +1239,17 @@ rounds spent their hold buffers.
      - +88.8, -49.8
      - 576
 
-Earlier rounds ran under the virtual clock. The last of them passed
-``route`` (4,311 cells, 168 hold buffers), ``csr`` (21,606 cells, 3,204 hold
-buffers) and ``axi`` (21,141 cells, 4,133 hold buffers), the last two only
-after the hold margin was raised to 50 ps, and those buffers sat mostly on
-outputs driven straight from registers. ``csr`` at a 20 ps margin had
-failed BC hold by 18.3 ps after routing. Those rounds also stopped
-``seq``, ``dce``, ``csr`` and ``axi`` in detailed routing for lack of machine
-time and lost ``rcmc_sum`` when the kernel killed its router with the
-machine out of memory.
+Under the virtual clock, ``route`` (4,311 cells), ``csr`` (21,606 cells)
+and ``axi`` (21,141 cells) passed with 168, 3,204 and 4,133 hold buffers,
+the last two only with a 50 ps hold margin, and those buffers sat mostly on
+outputs driven straight from registers. ``csr`` at a 20 ps margin failed BC
+hold by 18.3 ps after routing.
 
 Hold repair in ``ct``
 ~~~~~~~~~~~~~~~~~~~~~
 
-A second ``make pnr PNR_UNIT=ct`` on the RTL of this tree (``lip_ct`` and
-the RAM wrappers are as in ``d9a8b29``) inserted the same 3,971 hold buffers
+A second ``make pnr PNR_UNIT=ct`` on the release RTL of ``lip_ct`` and the
+RAM wrappers (as in ``d9a8b29``) inserted the same 3,971 hold buffers
 in its clock tree step. That repair started from 1,592 endpoints below the
 20 ps margin, the worst at -108.8 ps on a write data pin of the return
 buffer. ``make pnr-hold PNR_UNIT=ct`` read a copy of the database that the
@@ -1372,10 +1353,10 @@ at the end of the clock tree step was:
      - 466.0
      - 312.0 (296.4 early)
 
-The constraint has no virtual clock now. Its reference pin is reached at
+The constraint has no virtual clock. Its reference pin is reached at
 312.0 ps at BC, near the flops' median of 333.2 ps, and 69 to 102 ps before
-the median of the macro clock pins. The virtual clock of the earlier rounds
-(215 ps) would have sat before every one of them.
+the median of the macro clock pins. A virtual clock 215 ps late would have
+sat before every one of them.
 
 Two typical paths at BC, from the full reports in the ``9_hold_4_1_cts``
 log:
