@@ -535,27 +535,24 @@ current constraints, and the gate-level runs on the final RTL) is not
 finished, so this tree is not a release.
 
 - Layout. Every unit and part in the layout table has a passing layout
-  under the current constraints. Not laid out on the RTL of this tree:
-  `ingest_cs_chan` (its passing row is from a trial RTL with a deeper burst
-  descriptor FIFO), still in detailed routing when this tree was written,
-  and `seq` and
-  `phgen_cs_seed`, whose rows are from RTL one line older. The netlist of
-  that `phgen_cs_seed` row carries the front-end fault of the gate-level
-  item below. The new parts `phgen_sincos`, `phgen_cs_lane` and `out_wr`
-  have wrappers but no layout, because their runs were stopped in detailed
-  routing when the machine ran out of memory, and the control logic of
+  under the one `config.mk` and `constraint.sdc`, but the rows of `seq`,
+  `phgen_cs_seed` and `ingest_cs_chan` are from older RTL (one line of
+  `lip_seq`, the wide adder of `lip_phgen_cs_seed`, whose netlist in that
+  row computes wrong seeds, and a deeper ingest burst FIFO). Their runs on
+  the release RTL were still in detailed routing when this tree was
+  written. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
+  must be split below 60,000 cells before they can be laid out, and
+  `out_wr` (36,354 cells) has had no complete run. The control logic of
   `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` around their parts is not
   laid out (see "Not laid out" in `doc/physical.rst`). `ct` passed with
-  3,971 hold buffers, which the sign-off plan
-  counts as a constraint or RTL question. Nearly all of them sit on the
-  input pins of its 40 macros, whose clock pins the flow's clock tree reaches
-  a median 95 to 116 ps after the data is launched at the fast corner,
-  against the macro models' 50 ps hold time. The cause is that skew, not the
-  constraint or the RTL, and the 522 of `axi` have the same cause. A trial
-  of the clock tree step alone with macro clusters of at most two within
-  30 µm (`make pnr-cts-trial`) cut them to 609, but that setting changes
-  `config.mk` for every unit and has not been adopted (see "Hold repair in
-  `ct`" in `doc/physical.rst`).
+  3,971 hold buffers. Nearly all of them sit on the input pins of its 40
+  macros, whose clock pins the flow's clock tree reaches a median 95 to 116
+  ps after the data is launched at the fast corner, against the macro
+  models' 50 ps hold time. The cause is that skew, not the constraint or the
+  RTL, and the 522 of `axi` have the same cause. A trial of the clock tree
+  step alone with macro clusters of at most two within 30 µm (`make
+  pnr-cts-trial`) cut the 3,971 to 609, but no layout has run with that
+  setting (see "Hold repair in `ct`" in `doc/physical.rst`).
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage`, because it takes the two twiddle tables of 256 x 32 bits for
   memories, and to 65,536 bits for `phgen_sincos` and `phgen_cs_lane`, whose
