@@ -530,9 +530,8 @@ of 1,753 branches and 99 of 99 cover points.
 ## Known issues
 
 None of these is a known data corruption, lost completion record or hang
-in the RTL. The release work (a clean layout of every unit under the
-current constraints, and the gate-level runs on the final RTL) is not
-finished, so this tree is not a release.
+in the RTL. The layouts listed in the first item are not finished on the
+release RTL, so this tree is not yet released.
 
 - Layout. Every unit and part in the layout table has a passing layout
   under the one `config.mk` and `constraint.sdc`, but the rows of `seq`,
