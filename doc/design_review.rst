@@ -22,9 +22,9 @@ run in every simulation that builds their unit, every top-level test
 included.
 
 Every test and proof named in the table passed in the ``.ci/run`` of commit
-``7137aed`` that the README gives under "CI time". The check of
-``test-top-queue`` for a segment one pulse short (DR13) was added after that
-run and passed in a run of its own. The collection runs (``test-top-collect``
+``7e295fa`` that the README gives under "CI time". The check of
+``test-top-queue`` for a segment one pulse short (DR13) is part of that
+run. The collection runs (``test-top-collect``
 and ``test-top-cs_collect``) are outside CI and passed again on this tree.
 The synthesis runs of DR19 and DR20 are also outside CI, and the README and
 the physical notes give the runs behind their figures.

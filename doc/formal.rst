@@ -34,7 +34,7 @@ simulations (load average about 35 on eight cores). All 19 proofs passed in
 corner-turn proofs. Wall times depend on the load, so the CPU times are the
 better guide. The proved units differ from the release RTL only in one line
 of ``lip_seq`` (the non-finite count), and all 19 proofs passed again in the
-``.ci/run`` of commit ``7137aed`` that the README gives under "CI time".
+``.ci/run`` of commit ``7e295fa`` that the README gives under "CI time".
 
 .. list-table::
    :header-rows: 1

@@ -165,4 +165,4 @@ last launch and that no accumulator read meets a write in flight.
 ``make test-out`` on the RTL of commit ``69cdf34``, whose ``lip_out`` and
 checkers are those of the release, passed every case with 517 checks and
 printed the rates above. The test also passed in the ``.ci/run`` of commit
-``7137aed`` that the README gives under "CI time".
+``7e295fa`` that the README gives under "CI time".

@@ -441,7 +441,7 @@ top-level testbenches.
        them
 
 A test that misses a cycle it aims at fails, and every test in the table
-passed in the ``.ci/run`` of commit ``7137aed`` that the README gives under
+passed in the ``.ci/run`` of commit ``7e295fa`` that the README gives under
 "CI time". In
 ``write_meet`` the memory model holds AW low from the AR of the first read
 that gets SLVERR until that read's first R beat is taken. Both digitizers
@@ -721,7 +721,7 @@ RECORD_FULL. The bursts leave few clean jobs (5 in ``soak`` and 1 in
 tests more than on the soak.
 
 Every one of these tests passed in both builds in the ``.ci/run`` of commit
-``7137aed``. The tries and check counts below were printed on the RTL of
+``7e295fa``. The tries and check counts below were printed on the RTL of
 commit ``c71fa66``, with the seeds in ``dv/top/top.mk``, by every RD test of
 the table and by ``cs_update_grant``, ``cs_nine_records`` and
 ``cs_abort_load``, and were not printed again on the release RTL.
@@ -889,8 +889,7 @@ CI's own configuration. Every unit test in both builds and
 ``test-top-cov-abort_reads`` ran instrumented with ``make COVERAGE=1`` and
 passed, and the report passed on their data. The plain top-level tests leave
 no coverage data and were not part of this run. The ``.ci/run`` of commit
-``7137aed``, whose RTL and tests are those of the release, printed the same
-totals.
+``7e295fa``, whose RTL is that of the release, printed the same totals.
 
 .. list-table::
    :header-rows: 1

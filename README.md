@@ -218,46 +218,40 @@ on a Yosys without `read_slang` or on a Verilator older than 5.052.
 ### CI time
 
 CI aims at half an hour and must finish within 120 minutes on two cores.
-The last `.ci/run`, of commit `7137aed` on a clean clone with an empty HOME
-and `CI=true`, whose checked content is that of this tree (later commits
-change only the README, `doc/` and one added check of `test-top-queue`,
-which passed in a run of its own), passed in 1,948 s (32 minutes) and
-121.9 CPU minutes on all eight cores, while two layouts shared the machine.
-The run before it, of commit `575f30f`, was pinned to two cores
-(`taskset -c 0,1`) while layouts, synthesis and gate-level runs used the
-other six cores and all the memory, and ran every check in 3,960 s (66
-minutes) and 113.6 CPU minutes. It failed at its end, because one exclusion
-row named a line that the adder fix of `lip_phgen_cs_seed` had moved and
-because its log could not be written for a moment when the disk filled.
-Every test and proof whose result reached its log passed, and the only
-later change to a checked file is that row. Its part times stand for a
-two-core run of this tree. The
-earlier two-core run of commit `8c7bdf3` on an otherwise idle machine took
-5,454 s. `make ci` prints a line `ci part <name>: <wall> s wall, <user> s
-user, <sys> s sys` as each part ends, and every top-level test prints the
-same figures for itself. The parts of the checks make overlap in time, so
-only their CPU times add up.
+The `.ci/run` of commit `7e295fa`, whose RTL and tests are those of this
+tree apart from a lookup helper of `dv/top/tb_regs.c` (after which
+`test-top-regmap` and `test-top-regs` passed again on their own), ran on a
+clean clone with an empty HOME and `CI=true`, pinned to two cores
+(`taskset -c 0,1`). Three layouts used the other six cores and all the
+memory, with about 20 GB of swap in use, and the run passed in 5,961 s (99
+minutes) and 191.6 CPU minutes. The suite without `test-top-abort_output`,
+`test-top-quiesce_passes` and `test-top-pop_end`, which add about 2 CPU
+minutes, took 113.6 CPU minutes on two cores of a less loaded machine
+(commit `575f30f`), so most of the extra CPU time is the contention. An
+idle two-core machine has not run this suite. `make ci` prints a line `ci part <name>: <wall> s wall,
+<user> s user, <sys> s sys` as each part ends, and every top-level test
+prints the same figures for itself. The parts of the checks overlap in
+time, so only their CPU times add up.
 
-| Part | Targets | Two cores, wall (s) | Two cores, CPU (min) | Eight cores, wall (s) | Eight cores, CPU (min) |
-| --- | --- | --- | --- | --- | --- |
-| Builds | `tb`, `tb-cs` and the instrumented RD testbench, `lint`, every unit testbench | 659 | 19.3 | 309 | 24.8 |
-| Top-level tests | every `test-top-*` | 3,294 | 53.1 | 1,588 | 52.1 |
-| of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 27.6 | | |
-| of which the short tests | the other 68 `test-top-*` | | 25.5 | | |
-| Planted-bug rows | `mutants` | 1,895 | 26.6 | 1,633 | 26.7 |
-| Unit tests | every `test-<unit>` and `test-model` | 509 | 6.7 | 598 | 7.4 |
-| Proofs | `formal`, 19 proofs | 392 | 5.5 | 859 | 8.1 |
-| Elaboration checks | `elab` | 149 | 2.4 | 239 | 2.7 |
-| Checks in all | the five parts above, sharing the cores | 3,296 | 94.2 | 1,636 | 97.0 |
-| Coverage report | `coverage-report` | 2 | 0.0 | 1 | 0.0 |
-| Whole run | `make ci` | 3,960 | 113.6 | 1,948 | 121.9 |
+| Part | Targets | Wall (s) | CPU (min) |
+| --- | --- | --- | --- |
+| Builds | `tb`, `tb-cs` and the instrumented RD testbench, `lint`, every unit testbench | 951 | 29.5 |
+| Top-level tests | every `test-top-*` | 4,992 | 95.7 |
+| of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 49.9 |
+| of which the short tests | the other 71 `test-top-*` | | 45.8 |
+| Planted-bug rows | `mutants` | 2,701 | 42.6 |
+| Unit tests | every `test-<unit>` and `test-model` | 601 | 10.0 |
+| Proofs | `formal`, 19 proofs | 534 | 9.0 |
+| Elaboration checks | `elab` | 272 | 4.6 |
+| Checks in all | the five parts above, sharing the cores | 4,993 | 161.9 |
+| Coverage report | `coverage-report` | 1 | 0.0 |
+| Whole run | `.ci/run`, installs included | 5,961 | 191.6 |
 
-The two-core run is 54 minutes inside the 120-minute limit but misses the
-half-hour aim by 36 minutes, and the eight-core run misses it by 2 minutes
-on a machine shared with layouts. This machine runs the suite in less CPU
-time than the one of the earlier runs (180.3 CPU minutes for `8c7bdf3`).
+The run is 21 minutes inside the 120-minute limit on a loaded machine and
+misses the half-hour aim. The eight-core `.ci/run` of commit `7137aed`,
+without those three tests, took 1,948 s beside two layouts.
 
-The suite's cost came down from about 220 CPU minutes by three changes. Every generated
+Three measures keep the suite's cost down. Every generated
 file of the top-level builds is compiled on its own (`--output-groups 0`),
 which takes a third less CPU time than the few concatenated files and ends
 the single-file compile that ran alone for minutes. A planted-bug row
@@ -274,15 +268,14 @@ The scene and end-to-end tests keep their sizes.
 
 ## Measured results
 
-Every figure below was printed by the make target named beside it. Not
-every figure was printed again after the last change of the RTL, and where
-a run is known to be older the row or `doc/verification.rst` names its
-commit. Every target of `make test` passed on the RTL of this tree in the
-`.ci/run` of commit `7137aed` (see "CI time"). The rows of `test-top-regs`,
-`test-top-regmap`, `test-top-ingest`, `test-top-queue` and
-`test-top-reset`, and of the unit tests that have no target figure, were
-printed on this tree. The simulations ran on an eight-core machine shared
-with other builds, so the simulation speeds are low.
+Every figure below was printed by the make target named beside it. The
+rows of `make test` targets are from the `.ci/run` of commit `7e295fa`
+(see "CI time"), whose RTL is that of this tree. The rows of targets
+outside `make test` name their commit, and `test-top-large`,
+`test-top-collect` and `test-top-cs_collect` ran on the release RTL
+(commit `b7c61ef`), apart from the runs with idle digitizers in the two
+collection rows, which are older. The simulations ran on a machine shared with layouts,
+so the simulation speeds are low.
 
 RD build, top level:
 
@@ -341,7 +334,7 @@ RD build, top level:
 | `test-top-quiesce_passes` | QUIESCE in every pass of a job, while its segment streams in, and around RESUME at each hold | nothing outstanding at each QUIESCED, no AR or AW while quiesced, every pass bit-exact, no pulse dropped (349 checks, 61 QUIESCE spells) | |
 | `test-top-pop_end` | DONE_POP from 3 cycles before to 1 cycle after a job's record fills the 16-record store | records in the specified order, the oldest removed, none lost (401 checks) | |
 | `test-top-abort_reads` | reads outstanding (AR minus last R beats) when ABORT0 lands in pass B while channel 1 ingests | 128; the channel 1 job bit-exact at every pass | at least 128 |
-| `test-top-point2k`, `test-top-random2k` | reads in flight at most (the "reads in flight" figure each run prints) | 226 in each | at least 128 |
+| `test-top-point2k`, `test-top-random2k` | reads in flight at most (the "reads in flight" figure each run prints) | 230 and 226 | at least 128 |
 
 CS build, top level:
 
@@ -404,7 +397,7 @@ Units and model:
 | `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
 | `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
 | `test-model` | CS float64 image against the NumPy chain with its own phases, two scenes | 191.9 and 173.6 dB | |
-| `test-top-point2k`, `test-top-cs_point2k`, `test-top-random2k` | simulation speed on the shared machine (load 11 to 25 on eight cores), after the checkers stopped sampling whole arrays | 9,935, 8,964 and 16,536 cycles per second; 4 to 5 % more cycles per wall second and 8 % more per CPU second than before, in side-by-side runs by hand of the first 1.5 million cycles | |
+| `test-top-point2k`, `test-top-cs_point2k`, `test-top-random2k` | simulation speed in the two-core `.ci/run` beside three layouts | 15,288, 13,966 and 13,308 cycles per second | |
 
 The RD point and random scenes use an L-band geometry with real migration:
 0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of 1,000 Hz and
