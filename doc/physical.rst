@@ -846,16 +846,16 @@ ran on these trees: ``route`` on ``17c725a``; ``phgen_cs_reduce``,
 ``269c3b9``; ``dce``, ``fft_stage`` and ``phgen_cs_tiles_high`` on
 ``1c134d0``; ``phgen_geo`` on ``5cbf816``; ``rcmc_sum`` on ``5004ae3``;
 ``phgen_cs_seed`` on ``ef672dc``; ``ingest_chan`` and ``phgen_cs_tiles`` on
-``69cdf34`` and ``rcmc_mul`` on ``580f078``; ``seq``, ``ct`` and
-``spmul_lane`` on ``d9a8b29``; ``out_pack``, ``fft_reorder``,
+``69cdf34`` and ``rcmc_mul`` on ``580f078``; ``ct`` and ``spmul_lane`` on
+``d9a8b29``; ``seq`` on the release tree (``b7c61ef``); ``out_pack``, ``fft_reorder``,
 ``phgen_shift`` and ``rcmc_shift`` on ``8813ab1``; ``spmul_rd_lane`` on
 ``e1b1079``; and ``ingest_cs_chan`` on a copy of the RTL with a deeper
 burst descriptor FIFO in the ingest writer. Between each of these trees and
 the release, ``git diff`` of what the flow reads for the row shows only
 checker and bind files (which the flow leaves out), a comment in
 ``lip_evt_if``, settings of other parts in ``config.mk`` and modules that
-the row's wrapper does not instantiate, except for ``seq``,
-``phgen_cs_seed`` and ``ingest_cs_chan`` (see "Not laid out"). Every
+the row's wrapper does not instantiate, except for ``phgen_cs_seed`` and
+``ingest_cs_chan`` (see "Not laid out"). Every
 figure was printed by ``make pnr PNR_UNIT=<unit>``.
 
 .. list-table::
@@ -1083,14 +1083,14 @@ figure was printed by ``make pnr PNR_UNIT=<unit>``.
      - passed
    * - ``seq``
      - 14
-     - 35,964
-     - 0
+     - 35,670
+     - 9
      - 2
-     - +73.8, +1,141.7
-     - +53.7, +8.3
+     - +43.8, +1,117.3
+     - +54.8, +12.5
      - 0
-     - 129 min
-     - 9.7 GB
+     - 206 min
+     - 9.2 GB
      - passed
    * - ``rcmc_mul``
      - (none)
@@ -1455,14 +1455,16 @@ The following have no layout under the current constraints.
 Cell counts are from the flow's own synthesis step
 (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
-* ``seq``, ``phgen_cs_seed`` and ``ingest_cs_chan`` on the release RTL.
-  Their passing rows are from older RTL: one line of ``lip_seq`` (the
-  non-finite count), the wide adder of ``lip_phgen_cs_seed``, whose netlist
-  of that row therefore computes wrong seeds (see "Gate-level results"),
-  and a deeper burst descriptor FIFO in the ingest writer. The three ran
-  again on ``b7c61ef``, side by side with ``make synth``, ``make
-  gls-top-chain`` and a two-core ``.ci/run``, and were still in detailed
-  routing when this tree was written (see "Layout results").
+* ``phgen_cs_seed`` and ``ingest_cs_chan`` on the release RTL. Their
+  passing rows are from older RTL: the wide adder of ``lip_phgen_cs_seed``,
+  whose netlist of that row therefore computes wrong seeds (see "Gate-level
+  results"), and a deeper burst descriptor FIFO in the ingest writer. Both
+  ran again on ``b7c61ef`` beside ``seq``, ``make synth``, ``make
+  gls-top-chain`` and a two-core ``.ci/run``, with the three detailed
+  routers at about 38 GB against 23 GB of memory and swap, and were still
+  in detailed routing when this tree was written. ``ingest_cs_chan`` was
+  held (SIGSTOP) in its second routing pass so that ``seq`` and
+  ``phgen_cs_seed`` could finish.
 * ``phgen_sincos`` (78,092 cells) and ``phgen_cs_lane`` (94,208 cells) are
   above the 60,000 cells that a layout part may have, so each must be split
   (the sine tables apart from the recurrence and rotation) before it is

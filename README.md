@@ -467,7 +467,7 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 | `phgen_cs_seed` | (none) | 38,286 | 0 | 0 | +748.9, +1,411.0 ps | +50.5, +37.6 ps | 0 | 134 min | 11.6 GB | passed |
 | `spmul_lane` | (none) | 35,864 | 4 | 0 | +473.5 ps, +1,088.7 ps | +31.3 ps, +17.9 ps | 0 | 62 min | 9.5 GB | passed |
 | `phgen_cs_tiles` | (none) | 35,937 | 42 | 0 | +332.0 ps, +1,223.4 ps | +88.2 ps, +55.1 ps | 0 | 76 min | 8.6 GB | passed |
-| `seq` | 14 | 35,964 | 0 | 2 | +73.8 ps, +1,141.7 ps | +53.7 ps, +8.3 ps | 0 | 129 min | 9.7 GB | passed |
+| `seq` | 14 | 35,670 | 9 | 2 | +43.8 ps, +1,117.3 ps | +54.8 ps, +12.5 ps | 0 | 206 min | 9.2 GB | passed |
 | `rcmc_mul` | (none) | 36,084 | 0 | 0 | +370.6 ps, +1,268.8 ps | +100.0 ps, +49.5 ps | 0 | 80 min | 8.3 GB | passed |
 | `ingest_chan` | 10 | 37,825 | 481 | 8 | +915.9 ps, +1,519.4 ps | +46.3 ps, +27.7 ps | 0 | 103 min | 11.2 GB | passed |
 | `ingest_cs_chan` | 10 | 48,100 | 220 | 16 | +923.8 ps, +1,522.2 ps | +31.2 ps, +17.7 ps | 0 | 101 min | 15.2 GB | passed |
@@ -527,12 +527,11 @@ in the RTL. The layouts listed in the first item are not finished on the
 release RTL, so this tree is not yet released.
 
 - Layout. Every unit and part in the layout table has a passing layout
-  under the one `config.mk` and `constraint.sdc`, but the rows of `seq`,
-  `phgen_cs_seed` and `ingest_cs_chan` are from older RTL (one line of
-  `lip_seq`, the wide adder of `lip_phgen_cs_seed`, whose netlist in that
-  row computes wrong seeds, and a deeper ingest burst FIFO). Their runs on
-  the release RTL were still in detailed routing when this tree was
-  written. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
+  under the one `config.mk` and `constraint.sdc`, but the rows of
+  `phgen_cs_seed` and `ingest_cs_chan` are from older RTL (the wide adder
+  of `lip_phgen_cs_seed`, whose netlist in that row computes wrong seeds,
+  and a deeper ingest burst FIFO). Their runs on the release RTL were still
+  in detailed routing when this tree was written. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
   must be split below 60,000 cells before they can be laid out, and
   `out_wr` (36,354 cells) has had no complete run. The control logic of
   `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` around their parts is not
