@@ -813,8 +813,8 @@ where the front end's sign has no effect. A search of ``rtl/`` finds no
 other file that selects bits of a variable of a signed typedef.
 ``lip_dce`` and ``lip_dce_pair`` declare signed typedefs too, but select
 only whole elements of packed arrays of them, which are signed in
-SystemVerilog as well. The synthesis table is from the fixed RTL. The
-``phgen_cs_seed`` layout row is not (see "Not laid out").
+SystemVerilog as well. The synthesis table and the ``phgen_cs_seed``
+layout row are from the fixed RTL.
 
 On ``e1b1079`` Verilator peaked at 6.25 GB on this netlist, close to the
 6.3 GB expected from 5.3 kB per flattened cell, and 5.84 GB on ``e14b29b``.
@@ -845,17 +845,18 @@ ran on these trees: ``route`` on ``17c725a``; ``phgen_cs_reduce``,
 ``out_power_range``, ``axi``, ``csr`` and ``out_power_lane`` on
 ``269c3b9``; ``dce``, ``fft_stage`` and ``phgen_cs_tiles_high`` on
 ``1c134d0``; ``phgen_geo`` on ``5cbf816``; ``rcmc_sum`` on ``5004ae3``;
-``phgen_cs_seed`` on ``ef672dc``; ``ingest_chan`` and ``phgen_cs_tiles`` on
+``ingest_chan`` and ``phgen_cs_tiles`` on
 ``69cdf34`` and ``rcmc_mul`` on ``580f078``; ``ct`` and ``spmul_lane`` on
-``d9a8b29``; ``seq`` on the release tree (``b7c61ef``); ``out_pack``, ``fft_reorder``,
+``d9a8b29``; ``seq`` and ``phgen_cs_seed`` on the release tree
+(``b7c61ef``); ``out_pack``, ``fft_reorder``,
 ``phgen_shift`` and ``rcmc_shift`` on ``8813ab1``; ``spmul_rd_lane`` on
 ``e1b1079``; and ``ingest_cs_chan`` on a copy of the RTL with a deeper
 burst descriptor FIFO in the ingest writer. Between each of these trees and
 the release, ``git diff`` of what the flow reads for the row shows only
 checker and bind files (which the flow leaves out), a comment in
 ``lip_evt_if``, settings of other parts in ``config.mk`` and modules that
-the row's wrapper does not instantiate, except for ``phgen_cs_seed`` and
-``ingest_cs_chan`` (see "Not laid out"). Every
+the row's wrapper does not instantiate, except for ``ingest_cs_chan`` (see
+"Not laid out"). Every
 figure was printed by ``make pnr PNR_UNIT=<unit>``.
 
 .. list-table::
@@ -1039,14 +1040,14 @@ figure was printed by ``make pnr PNR_UNIT=<unit>``.
      - passed
    * - ``phgen_cs_seed``
      - (none)
-     - 38,286
+     - 38,354
      - 0
      - 0
-     - +748.9, +1,411.0
-     - +50.5, +37.6
+     - +822.6, +1,462.1
+     - +46.3, +36.0
      - 0
-     - 134 min
-     - 11.6 GB
+     - 219 min
+     - 11.2 GB
      - passed
    * - ``fft_stage``
      - 10
@@ -1455,16 +1456,13 @@ The following have no layout under the current constraints.
 Cell counts are from the flow's own synthesis step
 (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
-* ``phgen_cs_seed`` and ``ingest_cs_chan`` on the release RTL. Their
-  passing rows are from older RTL: the wide adder of ``lip_phgen_cs_seed``,
-  whose netlist of that row therefore computes wrong seeds (see "Gate-level
-  results"), and a deeper burst descriptor FIFO in the ingest writer. Both
-  ran again on ``b7c61ef`` beside ``seq``, ``make synth``, ``make
+* ``ingest_cs_chan`` on the release RTL. Its passing row is from RTL with a
+  deeper burst descriptor FIFO in the ingest writer. It ran again on
+  ``b7c61ef`` beside ``seq``, ``phgen_cs_seed``, ``make synth``, ``make
   gls-top-chain`` and a two-core ``.ci/run``, with the three detailed
-  routers at about 38 GB against 23 GB of memory and swap, and were still
-  in detailed routing when this tree was written. ``ingest_cs_chan`` was
-  held (SIGSTOP) in its second routing pass so that ``seq`` and
-  ``phgen_cs_seed`` could finish.
+  routers at about 38 GB against 23 GB of memory and swap files, and was
+  held (SIGSTOP) in its second routing pass so that the other two could
+  finish, so it measured nothing.
 * ``phgen_sincos`` (78,092 cells) and ``phgen_cs_lane`` (94,208 cells) are
   above the 60,000 cells that a layout part may have, so each must be split
   (the sine tables apart from the recurrence and rotation) before it is

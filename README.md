@@ -464,7 +464,7 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 | `rcmc_sum` | (none) | 30,850 | 0 | 0 | +774.3, +1,480.7 ps | +85.4, +50.3 ps | 0 | 78 min | 7.7 GB | passed |
 | `phgen_geo` | (none) | 33,933 | 10 | 0 | +479.7, +1,681.0 ps | +34.5, +30.7 ps | 0 | 73 min | 9.0 GB | passed |
 | `spmul_rd_lane` | (none) | 37,706 | 41 | 0 | +432.3 ps, +1,085.4 ps | +29.6 ps, +22.9 ps | 0 | 202 min | 8.9 GB | passed |
-| `phgen_cs_seed` | (none) | 38,286 | 0 | 0 | +748.9, +1,411.0 ps | +50.5, +37.6 ps | 0 | 134 min | 11.6 GB | passed |
+| `phgen_cs_seed` | (none) | 38,354 | 0 | 0 | +822.6, +1,462.1 ps | +46.3, +36.0 ps | 0 | 219 min | 11.2 GB | passed |
 | `spmul_lane` | (none) | 35,864 | 4 | 0 | +473.5 ps, +1,088.7 ps | +31.3 ps, +17.9 ps | 0 | 62 min | 9.5 GB | passed |
 | `phgen_cs_tiles` | (none) | 35,937 | 42 | 0 | +332.0 ps, +1,223.4 ps | +88.2 ps, +55.1 ps | 0 | 76 min | 8.6 GB | passed |
 | `seq` | 14 | 35,670 | 9 | 2 | +43.8 ps, +1,117.3 ps | +54.8 ps, +12.5 ps | 0 | 206 min | 9.2 GB | passed |
@@ -527,11 +527,9 @@ in the RTL. The layouts listed in the first item are not finished on the
 release RTL, so this tree is not yet released.
 
 - Layout. Every unit and part in the layout table has a passing layout
-  under the one `config.mk` and `constraint.sdc`, but the rows of
-  `phgen_cs_seed` and `ingest_cs_chan` are from older RTL (the wide adder
-  of `lip_phgen_cs_seed`, whose netlist in that row computes wrong seeds,
-  and a deeper ingest burst FIFO). Their runs on the release RTL were still
-  in detailed routing when this tree was written. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
+  under the one `config.mk` and `constraint.sdc`, but the row of
+  `ingest_cs_chan` is from RTL with a deeper ingest burst FIFO, and its run
+  on the release RTL did not finish. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
   must be split below 60,000 cells before they can be laid out, and
   `out_wr` (36,354 cells) has had no complete run. The control logic of
   `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` around their parts is not
