@@ -6,6 +6,10 @@ export PLATFORM = asap7
 
 # A unit may reuse the wrapper of another with other parameters
 PNR_WRAP_ingest_cs_chan = ingest_chan
+PNR_WRAP_ct_cs = ct
+PNR_WRAP_dce_cs = dce
+PNR_WRAP_seq_cs = seq
+PNR_WRAP_csr_cs = csr
 PNR_WRAP_phgen_cs_tiles_high = phgen_cs_tiles
 PNR_WRAPPER := $(or $(PNR_WRAP_$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NAME = lip_$(PNR_WRAPPER)_pnr
@@ -31,6 +35,8 @@ PNR_LOG2_N_csr = 14
 PNR_LOG2_N_seq = 14
 PNR_LOG2_N_axi = 14
 PNR_LOG2_N_route = 14
+PNR_LOG2_N_csr_cs = 14
+PNR_LOG2_N_seq_cs = 14
 PNR_LOG2_N ?= $(or $(PNR_LOG2_N_$(PNR_UNIT)),10)
 
 # Parts without a size parameter
@@ -40,7 +46,14 @@ PNR_UNSIZED = axi route rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo phgen
 
 # The FFT stage is the largest one with a twiddle multiply at that size
 PNR_PARAMS_fft_stage = M $(shell echo $$(($(PNR_LOG2_N) - 2)))
+
+# The CS build of a unit with a BUILD parameter (the _cs parts) is laid out
+# from its RD wrapper
 PNR_PARAMS_ingest_cs_chan = BUILD 1
+PNR_PARAMS_ct_cs = BUILD 1
+PNR_PARAMS_dce_cs = BUILD 1
+PNR_PARAMS_seq_cs = BUILD 1
+PNR_PARAMS_csr_cs = BUILD 1
 
 # The tile products of the CS wide multiplier, slices 0 to 2 and 3 to 9 of
 # its operand b, as lip_phgen_cs_mul splits them
@@ -88,6 +101,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 PNR_UTIL_csr = 20
+PNR_UTIL_csr_cs = 20
 PNR_UTIL_axi = 35
 # lip_route has about 3,400 ports for 1,400 cells, so its die is sized by
 # the pin perimeter, not by the cells

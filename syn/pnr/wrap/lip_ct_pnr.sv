@@ -2,6 +2,7 @@
 module lip_ct_pnr
   import lip_pkg::*;
 #(
+    parameter int BUILD  = BUILD_RD,
     parameter int LOG2_N = LOG2_N_MAX
 ) (
     input logic clk,
@@ -112,6 +113,7 @@ module lip_ct_pnr
   assign evt_slot_bad = evt.slot_bad;
 
   lip_ct #(
+      .BUILD (BUILD),
       .LOG2_N(LOG2_N)
   ) u_ct (
       .clk(clk),
