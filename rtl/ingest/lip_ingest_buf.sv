@@ -14,11 +14,6 @@ module lip_ingest_buf
     input logic clk,
     input logic rst_n,
 
-    input log2n_t                    log2_nr,
-    input logic   [             4:0] log2_slots,
-    input logic   [SLOT_INDEX_W-1:0] slot_mask,
-    input addr_t                     ring_base,
-
     input logic              we,
     input logic [       1:0] lane,
     input logic [LOG2_N-2:0] cp,
@@ -26,6 +21,7 @@ module lip_ingest_buf
 
     input  logic                hand_valid,
     input  group_t              hand,
+    input  ring_geometry_t      hand_geometry,
     input  logic   [LOG2_N-1:0] follow_pairs,
     input  logic                follow_end,
     input  count_t              follow_len,
@@ -56,6 +52,10 @@ module lip_ingest_buf
 
   drain_state_t state;
   group_t group;
+  log2n_t log2_nr;
+  logic [SLOT_INDEX_W-1:0] slot_mask;
+  logic [SLOT_INDEX_W:0] slot_count;
+  area_base_t status_base;
   logic [LOG2_N-1:0] pair_count;
   logic [LOG2_N-1:0] last_cp;
   addr_t block_addr;
@@ -92,8 +92,11 @@ module lip_ingest_buf
   logic beat_in_ready;
   // verilator lint_on UNUSEDSIGNAL
 
+  // A cell-pair row has 8 bytes a slot, and the slot count is the bit above
+  // the mask
   assign last_cp   = (LOG2_N'(1) << (log2_nr - log2n_t'(1))) - LOG2_N'(1);
-  assign row_bytes = addr_t'(8) << log2_slots;
+  assign slot_count = {slot_mask, 1'b1} & ~{1'b0, slot_mask};
+  assign row_bytes = addr_t'(slot_count) << 3;
   // A followed pulse is done once it has ended and its last write has gone
   // into the RAM. This stays set, because writes of the next group follow.
   always_ff @(posedge clk) begin
@@ -154,8 +157,12 @@ module lip_ingest_buf
   always_ff @(posedge clk) begin
     if (state == DRAIN_IDLE && hand_valid) begin
       group <= hand;
+      log2_nr <= hand_geometry.log2_nr;
+      slot_mask <= hand_geometry.slot_mask;
+      status_base <= hand_geometry.status_base;
       pair_count <= '0;
-      block_addr <= ring_base + addr_t'({hand.base[SLOT_INDEX_W-1:0] & slot_mask, 3'b000});
+      block_addr <= area_start(hand_geometry.ring_base)
+          + addr_t'({hand.base[SLOT_INDEX_W-1:0] & hand_geometry.slot_mask, 3'b000});
     end else if (read_go) begin
       pair_count <= pair_count + LOG2_N'(1);
       block_addr <= block_addr + row_bytes;
@@ -167,7 +174,9 @@ module lip_ingest_buf
           base: group.base,
           last_count: group.base + 32'(group.top_lane),
           written: group.written,
-          flags: flags
+          flags: flags,
+          status_addr:
+          area_start(status_base) + addr_t'({group.base[SLOT_INDEX_W-1:0] & slot_mask, 3'b000})
       };
 
   // Lane RAMs. A held write goes in the cycle after the read that stopped

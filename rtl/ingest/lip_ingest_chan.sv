@@ -35,14 +35,25 @@ module lip_ingest_chan
   logic item_valid;
   logic item_ready;
   item_t item;
+  ring_geometry_t item_geometry;
 
-  // Configuration and release point, registered before they fan out
+  // Configuration and release point, registered before they fan out. The
+  // ring geometry is taken only while ENABLE is 1, so headers still in the
+  // skid after a disable keep the geometry they came in under.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_q <= '0;
       release_q <= '0;
     end else begin
-      cfg_q <= cfg;
+      cfg_q.enable <= cfg.enable;
+      cfg_q.gap_limit <= cfg.gap_limit;
+      cfg_q.dup_window <= cfg.dup_window;
+      if (cfg_q.enable) begin
+        cfg_q.log2_nr <= cfg.log2_nr;
+        cfg_q.log2_slots <= cfg.log2_slots;
+        cfg_q.ring_base <= cfg.ring_base;
+        cfg_q.status_base <= cfg.status_base;
+      end
       release_q <= release_pt;
     end
   end
@@ -55,8 +66,8 @@ module lip_ingest_chan
       .enable(cfg_q.enable),
       .log2_nr(cfg_q.log2_nr),
       .slot_mask(slot_mask),
-      .ring_base(cfg_q.ring_base),
-      .status_base(cfg_q.status_base),
+      .ring_base(cfg_q.ring_base[AXI_ADDR_W-1:BASE_ALIGN_W]),
+      .status_base(cfg_q.status_base[AXI_ADDR_W-1:BASE_ALIGN_W]),
       .gap_limit(cfg_q.gap_limit),
       .dup_window(cfg_q.dup_window),
       .release_pt(release_q),
@@ -66,7 +77,8 @@ module lip_ingest_chan
       .tlast(axis.tlast),
       .item_valid(item_valid),
       .item_ready(item_ready),
-      .item(item)
+      .item(item),
+      .header_geometry(item_geometry)
   );
 
   if (BUILD == BUILD_CS) begin : g_cs
@@ -82,6 +94,7 @@ module lip_ingest_chan
     logic [LOG2_N-1:0] drain_cp;
     logic hand_valid;
     group_t hand;
+    ring_geometry_t hand_geometry;
     logic [LOG2_N-1:0] follow_pairs;
     logic follow_end;
     count_t follow_len;
@@ -109,14 +122,13 @@ module lip_ingest_chan
     ) u_gather (
         .clk(clk),
         .rst_n(rst_n),
-        .log2_nr(cfg_q.log2_nr),
-        .slot_mask(slot_mask),
         .release_pt(release_q),
         .pend_valid(pend_mine),
         .pend_last(pend_last_q),
         .item_valid(item_valid),
         .item_ready(item_ready),
         .item(item),
+        .item_geometry(item_geometry),
         .buf_we(buf_we),
         .buf_lane(buf_lane),
         .buf_cp(buf_cp),
@@ -126,6 +138,7 @@ module lip_ingest_chan
         .drain_cp(drain_cp),
         .hand_valid(hand_valid),
         .hand(hand),
+        .hand_geometry(hand_geometry),
         .follow_pairs(follow_pairs),
         .follow_end(follow_end),
         .follow_len(follow_len),
@@ -153,16 +166,13 @@ module lip_ingest_chan
     ) u_buf (
         .clk(clk),
         .rst_n(rst_n),
-        .log2_nr(cfg_q.log2_nr),
-        .log2_slots(cfg_q.log2_slots),
-        .slot_mask(slot_mask),
-        .ring_base(cfg_q.ring_base),
         .we(buf_we),
         .lane(buf_lane),
         .cp(buf_cp),
         .wdata(buf_wdata),
         .hand_valid(hand_valid),
         .hand(hand),
+        .hand_geometry(hand_geometry),
         .follow_pairs(follow_pairs),
         .follow_end(follow_end),
         .follow_len(follow_len),
@@ -181,8 +191,6 @@ module lip_ingest_chan
     lip_ingest_cs_wr u_wr (
         .clk(clk),
         .rst_n(rst_n),
-        .slot_mask(slot_mask),
-        .status_base(cfg_q.status_base),
         .beat_valid(block_valid),
         .beat_ready(block_ready),
         .beat(block),
@@ -213,14 +221,11 @@ module lip_ingest_chan
     ) u_slot (
         .clk(clk),
         .rst_n(rst_n),
-        .log2_nr(cfg_q.log2_nr),
-        .slot_mask(slot_mask),
-        .ring_base(cfg_q.ring_base),
-        .status_base(cfg_q.status_base),
         .release_pt(release_q),
         .item_valid(item_valid),
         .item_ready(item_ready),
         .item(item),
+        .item_geometry(item_geometry),
         .beat_valid(beat_valid),
         .beat_ready(beat_ready),
         .beat_data(beat_data),

@@ -10,9 +10,6 @@ module lip_ingest_cs_wr
     input logic clk,
     input logic rst_n,
 
-    input logic  [SLOT_INDEX_W-1:0] slot_mask,
-    input addr_t                    status_base,
-
     input  logic        beat_valid,
     output logic        beat_ready,
     input  block_beat_t beat,
@@ -143,7 +140,7 @@ module lip_ingest_cs_wr
 
   always_ff @(posedge clk) begin
     if (load_status) begin
-      wr.aw_addr <= status_base + addr_t'({record.base[SLOT_INDEX_W-1:0] & slot_mask, 3'b000});
+      wr.aw_addr <= record.status_addr;
       aw_status <= 1'b1;
       aw_group_last <= 1'b0;
       aw_count <= record.last_count;

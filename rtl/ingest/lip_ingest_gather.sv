@@ -4,6 +4,8 @@
 // drain when lane 3 is decided, before a pulse that does not fit it, when
 // ENABLE falls, and when it holds the last pulse of a pending job. A received
 // lane-3 pulse is handed at its header, so the drain can follow its writes.
+// A group holds pulses of one enable period, so it has the ring geometry of
+// the last header taken.
 module lip_ingest_gather
   import lip_pkg::*;
   import lip_ingest_pkg::*;
@@ -13,9 +15,7 @@ module lip_ingest_gather
     input logic clk,
     input logic rst_n,
 
-    input log2n_t                    log2_nr,
-    input logic   [SLOT_INDEX_W-1:0] slot_mask,
-    input logic   [            31:0] release_pt,
+    input logic [31:0] release_pt,
 
     input logic [QUEUE_DEPTH-1:0]       pend_valid,
     input logic [QUEUE_DEPTH-1:0][31:0] pend_last,
@@ -26,6 +26,7 @@ module lip_ingest_gather
     // verilator lint_off UNUSEDSIGNAL
     input  item_t item,
     // verilator lint_on UNUSEDSIGNAL
+    input  ring_geometry_t item_geometry,
 
     output logic              buf_we,
     output logic [       1:0] buf_lane,
@@ -35,8 +36,9 @@ module lip_ingest_gather
     input  logic              drain_busy,
     input  logic [LOG2_N-1:0] drain_cp,
 
-    output logic   hand_valid,
-    output group_t hand,
+    output logic           hand_valid,
+    output group_t         hand,
+    output ring_geometry_t hand_geometry,
 
     output logic   [LOG2_N-1:0] follow_pairs,
     output logic                follow_end,
@@ -73,6 +75,7 @@ module lip_ingest_gather
   } gather_state_t;
 
   gather_state_t state;
+  ring_geometry_t geometry;
   count_t samples_per_pulse;
 
   // Open group
@@ -135,7 +138,7 @@ module lip_ingest_gather
   logic cut_close;
   logic close_request;
 
-  assign samples_per_pulse = count_t'(1) << log2_nr;
+  assign samples_per_pulse = count_t'(1) << geometry.log2_nr;
 
   // Last pulse of a pending job inside the open group
   always_comb begin
@@ -173,7 +176,7 @@ module lip_ingest_gather
 
   // Gap fill lane
   assign fill_lane = fill_count[1:0];
-  assign fill_room = has_room(fill_ahead, slot_mask);
+  assign fill_room = has_room(fill_ahead, geometry.slot_mask);
   assign fill_close = open && (fill_count[31:2] != open_base[31:2] || fill_lane <= open_lane);
 
   // Samples of a received pulse. A word is written on the odd cell, or on
@@ -299,6 +302,14 @@ module lip_ingest_gather
       end
     end
   end
+
+  // Geometry of the header taken last. It is still the one of a group in the
+  // cycle of its hand-over, because no header is taken while a group closes.
+  always_ff @(posedge clk) begin
+    if (state == GATHER_IDLE && take_item && item.kind == ITEM_HEADER) geometry <= item_geometry;
+  end
+
+  assign hand_geometry = geometry;
 
   // Pulse behind a gap, and the fill counts
   always_ff @(posedge clk) begin

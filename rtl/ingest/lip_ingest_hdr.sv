@@ -13,8 +13,8 @@ module lip_ingest_hdr
     input logic                      enable,
     input log2n_t                    log2_nr,
     input logic   [SLOT_INDEX_W-1:0] slot_mask,
-    input addr_t                     ring_base,
-    input addr_t                     status_base,
+    input area_base_t                ring_base,
+    input area_base_t                status_base,
     input logic   [            31:0] gap_limit,
     input logic   [            31:0] dup_window,
     input logic   [            31:0] release_pt,
@@ -24,9 +24,10 @@ module lip_ingest_hdr
     input  logic [31:0] tdata,
     input  logic        tlast,
 
-    output logic  item_valid,
-    input  logic  item_ready,
-    output item_t item
+    output logic           item_valid,
+    input  logic           item_ready,
+    output item_t          item,
+    output ring_geometry_t header_geometry
 );
 
   typedef enum logic [1:0] {
@@ -162,6 +163,9 @@ module lip_ingest_hdr
       stage1_slot_offset <= slot_offset(beat.data[SLOT_INDEX_W-1:0], slot_mask, log2_nr);
       stage1_status_offset <= status_offset(beat.data[SLOT_INDEX_W-1:0], slot_mask);
     end
+    // Headers of two enable periods always have a cut between them, so one
+    // register serves the header in stage 1 and the one waiting at the output
+    if (load_header) header_geometry <= '{log2_nr, slot_mask, ring_base, status_base};
   end
 
   // Stage 2 classification
@@ -198,11 +202,12 @@ module lip_ingest_hdr
       item.last <= stage1_last;
       item.data <= stage1_data;
       item.header_class <= header_class;
-      item.room <= has_room(stage1_room, slot_mask);
+      item.room <= has_room(stage1_room, header_geometry.slot_mask);
       item.expect_count <= stage1_expect;
       item.gap <= stage1_ahead;
-      item.slot_addr <= ring_base + AXI_ADDR_W'(stage1_slot_offset);
-      item.status_addr <= status_base + AXI_ADDR_W'(stage1_status_offset);
+      item.slot_addr <= area_start(header_geometry.ring_base) + AXI_ADDR_W'(stage1_slot_offset);
+      item.status_addr <= area_start(header_geometry.status_base)
+          + AXI_ADDR_W'(stage1_status_offset);
     end
   end
 

@@ -10,6 +10,18 @@ package lip_ingest_pkg;
 
   typedef logic [FLAGS_W-1:0] flags_t;
 
+  // Ring and status bases are 64-byte aligned
+  localparam int BASE_ALIGN_W = 6;
+  typedef logic [AXI_ADDR_W-1:BASE_ALIGN_W] area_base_t;
+
+  // Ring geometry of a pulse, taken with its header
+  typedef struct packed {
+    log2n_t log2_nr;
+    logic [SLOT_INDEX_W-1:0] slot_mask;
+    area_base_t ring_base;
+    area_base_t status_base;
+  } ring_geometry_t;
+
   // Items from the header pipeline to the slot writer
   typedef enum logic [1:0] {
     ITEM_HEADER,
@@ -74,6 +86,7 @@ package lip_ingest_pkg;
     logic [31:0] last_count;
     lanes_t written;
     flags_t [LANES-1:0] flags;
+    addr_t status_addr;
   } group_record_t;
 
   // One block beat of a group
@@ -83,6 +96,10 @@ package lip_ingest_pkg;
     strb_t strb;
     logic  group_last;
   } block_beat_t;
+
+  function automatic addr_t area_start(area_base_t base);
+    return {base, BASE_ALIGN_W'(0)};
+  endfunction
 
   // Slot and status byte offsets of a pulse count
   function automatic logic [SLOT_OFFSET_W-1:0] slot_offset(

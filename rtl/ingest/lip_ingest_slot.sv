@@ -1,7 +1,8 @@
 // Slot filler of one channel. It acts on each classified header, writes the
 // zero slots of a gap, packs samples eight to a beat, pads short pulses and
 // cuts long ones. Beats leave with their burst descriptor, and every pulse
-// ends with one record (written or dropped) for the status writer.
+// ends with one record (written or dropped) for the status writer. Each
+// header brings its ring geometry, which stays with its pulse and its fills.
 module lip_ingest_slot
   import lip_pkg::*;
   import lip_ingest_pkg::*;
@@ -11,15 +12,12 @@ module lip_ingest_slot
     input logic clk,
     input logic rst_n,
 
-    input log2n_t                    log2_nr,
-    input logic   [SLOT_INDEX_W-1:0] slot_mask,
-    input addr_t                     ring_base,
-    input addr_t                     status_base,
-    input logic   [            31:0] release_pt,
+    input logic [31:0] release_pt,
 
-    input  logic  item_valid,
-    output logic  item_ready,
-    input  item_t item,
+    input  logic           item_valid,
+    output logic           item_ready,
+    input  item_t          item,
+    input  ring_geometry_t item_geometry,
 
     output logic   beat_valid,
     input  logic   beat_ready,
@@ -66,6 +64,7 @@ module lip_ingest_slot
   } slot_state_t;
 
   slot_state_t state;
+  ring_geometry_t geometry;
   logic [COUNT_W-1:0] samples_per_pulse;
   logic [BEAT_INDEX_W-1:0] last_beat;
 
@@ -124,7 +123,7 @@ module lip_ingest_slot
   logic [COUNT_W-1:0] sample_next;
   logic [LANE_W-1:0] lane;
 
-  assign samples_per_pulse = COUNT_W'(1) << log2_nr;
+  assign samples_per_pulse = COUNT_W'(1) << geometry.log2_nr;
   assign last_beat = BEAT_INDEX_W'((samples_per_pulse >> 3) - COUNT_W'(1));
   assign beat_free = !out_valid || out_take;
   assign record_free = !record_valid || record_ready;
@@ -180,7 +179,7 @@ module lip_ingest_slot
       end
 
       SLOT_FILL_CHECK: begin
-        if (!has_room(fill_ahead, slot_mask) && record_free) begin
+        if (!has_room(fill_ahead, geometry.slot_mask) && record_free) begin
           push_record = 1'b1;
           push_data.dropped = 1'b1;
           push_data.count = fill_count;
@@ -256,7 +255,7 @@ module lip_ingest_slot
         end
         SLOT_FILL_SETUP: state <= SLOT_FILL_CHECK;
         SLOT_FILL_CHECK: begin
-          if (has_room(fill_ahead, slot_mask)) state <= SLOT_FILL_ZERO;
+          if (has_room(fill_ahead, geometry.slot_mask)) state <= SLOT_FILL_ZERO;
         end
         SLOT_SAMPLES: begin
           if (sample_end) state <= push_record ? SLOT_IDLE : SLOT_PAD;
@@ -277,6 +276,11 @@ module lip_ingest_slot
         else state <= start_last ? SLOT_PAD : SLOT_SAMPLES;
       end
     end
+  end
+
+  // Geometry of the header's pulse and of its gap fills
+  always_ff @(posedge clk) begin
+    if (state == SLOT_IDLE && take_item && item.kind == ITEM_HEADER) geometry <= item_geometry;
   end
 
   // Pulse behind a gap
@@ -300,8 +304,9 @@ module lip_ingest_slot
   always_ff @(posedge clk) begin
     if (state == SLOT_FILL_SETUP) begin
       fill_ahead <= fill_count - release_pt;
-      fill_slot_offset <= slot_offset(fill_count[SLOT_INDEX_W-1:0], slot_mask, log2_nr);
-      fill_status_offset <= status_offset(fill_count[SLOT_INDEX_W-1:0], slot_mask);
+      fill_slot_offset <= slot_offset(fill_count[SLOT_INDEX_W-1:0], geometry.slot_mask,
+                                      geometry.log2_nr);
+      fill_status_offset <= status_offset(fill_count[SLOT_INDEX_W-1:0], geometry.slot_mask);
     end
   end
 
@@ -316,9 +321,9 @@ module lip_ingest_slot
       sample_index <= '0;
     end else if (state == SLOT_FILL_CHECK) begin
       slot_count <= fill_count;
-      slot_status_addr <= status_base + AXI_ADDR_W'(fill_status_offset);
+      slot_status_addr <= area_start(geometry.status_base) + AXI_ADDR_W'(fill_status_offset);
       slot_flags <= flags_t'(1 << SLOT_FLAG_ZERO_FILLED);
-      next_addr <= ring_base + AXI_ADDR_W'(fill_slot_offset);
+      next_addr <= area_start(geometry.ring_base) + AXI_ADDR_W'(fill_slot_offset);
       beat_index <= '0;
     end else begin
       if (load_beat) begin
