@@ -122,20 +122,32 @@ module tb_ingest #(
     model.cs = CS;
     model.log2_nr = log2_nr;
     model.log2_slots = log2_slots;
+    model.ring_base = ring_base;
+    model.status_base = status_base;
     model.gap_limit = gap_limit;
     model.dup_window = dup_window;
+    set_windows(ch, model, 1'b0);
+  endtask
+
+  // Ring and status areas of a model's geometry, in place of the channel's
+  // areas or next to them
+  task automatic set_windows(input int ch, input ingest_model model, input bit keep);
+    addr_t ring_end = model.ring_base + (addr_t'(4) << (model.log2_nr + model.log2_slots));
+    addr_t status_end = model.status_base + (addr_t'(8) << model.log2_slots);
     if (ch == 0) begin
-      u_mem0.window_lo = '{ring_base, status_base};
-      u_mem0.window_hi = '{
-          ring_base + (addr_t'(4) << (log2_nr + log2_slots)),
-          status_base + (addr_t'(8) << log2_slots)
-      };
+      if (!keep) u_mem0.window_lo.delete();
+      if (!keep) u_mem0.window_hi.delete();
+      u_mem0.window_lo.push_back(model.ring_base);
+      u_mem0.window_hi.push_back(ring_end);
+      u_mem0.window_lo.push_back(model.status_base);
+      u_mem0.window_hi.push_back(status_end);
     end else begin
-      u_mem1.window_lo = '{ring_base, status_base};
-      u_mem1.window_hi = '{
-          ring_base + (addr_t'(4) << (log2_nr + log2_slots)),
-          status_base + (addr_t'(8) << log2_slots)
-      };
+      if (!keep) u_mem1.window_lo.delete();
+      if (!keep) u_mem1.window_hi.delete();
+      u_mem1.window_lo.push_back(model.ring_base);
+      u_mem1.window_hi.push_back(ring_end);
+      u_mem1.window_lo.push_back(model.status_base);
+      u_mem1.window_hi.push_back(status_end);
     end
   endtask
 
@@ -183,6 +195,18 @@ module tb_ingest #(
           ));
   endtask
 
+  // Wait until the channel has finished every pulse the model has finished
+  task automatic wait_caught_up(input int ch);
+    ingest_model model = model_of(ch);
+    int waited = 0;
+    while (!(ctl.stat[ch].last_valid == model.last_valid
+             && ctl.stat[ch].last_count == model.last_count) && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 100000, $sformatf("channel %0d finished count %h", ch, model.last_count));
+  endtask
+
   function automatic bit [31:0] mem_word(int ch, addr_t addr);
     bit [31:0] word;
     for (int i = 0; i < 4; i++) begin
@@ -193,10 +217,9 @@ module tb_ingest #(
   endfunction
 
   // Every slot the model knows, sample by sample, and its status words
-  task automatic check_memory(input int ch, input string phase);
-    ingest_model model = model_of(ch);
-    addr_t ring_base = ctl.cfg[ch].ring_base;
-    addr_t status_base = ctl.cfg[ch].status_base;
+  task automatic check_memory(input int ch, input string phase, input ingest_model model);
+    addr_t ring_base = model.ring_base;
+    addr_t status_base = model.status_base;
     int slot_errors = 0;
     int slots_checked = 0;
     foreach (model.status_known[slot]) begin
@@ -249,7 +272,7 @@ module tb_ingest #(
       wait_idle(ch);
       failed += model_of(ch).compare(ctl.stat[ch], $sformatf("%s ch%0d", settle_phase[ch], ch));
       passed++;
-      check_memory(ch, settle_phase[ch]);
+      check_memory(ch, settle_phase[ch], model_of(ch));
       settle_done[ch] = 1;
     end
   end
@@ -446,6 +469,8 @@ module tb_ingest #(
 
     // Random mix in batches of about a ring, each settled and checked
     for (int batch = 0; batch < batches; batch++) begin
+      bit [31:0] job_last[2];
+      bit job_valid[2] = '{0, 0};
       set_release(ch, c);
       for (int k = 0; k < slots; k++) begin
         case ($urandom_range(
@@ -456,10 +481,14 @@ module tb_ingest #(
           2: send(ch, c++, $urandom_range(n_r - 1));
           3: send(ch, c++, n_r + $urandom_range(40, 1));
           4, 5: begin
-            // A job whose last pulse is two or three counts ahead, not in lane 3
+            // A job whose last pulse is two or three counts ahead, not in lane 3.
+            // The job it replaces leaves only once its last pulse is finished.
             bit [31:0] last = c + 32'd2;
             if (last[1:0] == 2'd3) last++;
+            if (CS && job_valid[k%2] && $signed(c - job_last[k%2]) > 0) wait_caught_up(ch);
             if (CS) set_pending(ch, 2 + k % 2, last);
+            job_valid[k%2] = 1;
+            job_last[k%2] = last;
             send(ch, c++, n_r);
           end
           default: send(ch, c++, n_r);
@@ -479,6 +508,146 @@ module tb_ingest #(
     for (int k = 0; k < 4; k++) send(ch, c++, n_r);
     settle(ch, "count wrap");
     set_release(ch, c);
+  endtask
+
+  // New ring geometry written while the channel is disabled. The model's ring
+  // so far goes to old, and the old areas stay open to writes until
+  // finish_geometry has checked them.
+  task automatic change_geometry(input int ch, input int log2_nr, input int log2_slots,
+                                 input addr_t ring_base, input addr_t status_base,
+                                 output ingest_model old);
+    ingest_model model = model_of(ch);
+    old = new model;
+    if (ch == 0) u_order0.previous = ctl.cfg[0];
+    else u_order1.previous = ctl.cfg[1];
+    if (ch == 0) u_order0.previous_valid = 1'b1;
+    else u_order1.previous_valid = 1'b1;
+    ctl.cfg[ch].log2_nr <= log2n_t'(log2_nr);
+    ctl.cfg[ch].log2_slots <= 5'(log2_slots);
+    ctl.cfg[ch].ring_base <= ring_base;
+    ctl.cfg[ch].status_base <= status_base;
+    model.start_ring(log2_nr, log2_slots, ring_base, status_base);
+    set_windows(ch, model, 1'b1);
+  endtask
+
+  task automatic finish_geometry(input int ch, input ingest_model old, input string phase);
+    check_memory(ch, phase, old);
+    set_windows(ch, model_of(ch), 1'b0);
+    if (ch == 0) u_order0.previous_valid = 1'b0;
+    else u_order1.previous_valid = 1'b0;
+  endtask
+
+  // Cut a pulse after the given samples, disable, and write a new geometry
+  // while the cut pulse is still being finished. With slow set, the W channel
+  // slows down once the cut has been taken, so the cut pulse is finished long
+  // after the next enable.
+  task automatic cut_and_change(input int ch, input bit [31:0] count, input int samples,
+                                input int log2_nr, input int log2_slots, input addr_t ring_base,
+                                input addr_t status_base, input bit slow, output ingest_model old);
+    if (ch == 0) u_dig0.send_partial(count, samples);
+    else u_dig1.send_partial(count, samples);
+    set_enable(ch, 1'b0);
+    if (slow && ch == 0) u_mem0.w_ready_pct = 10;
+    if (slow && ch == 1) u_mem1.w_ready_pct = 10;
+    change_geometry(ch, log2_nr, log2_slots, ring_base, status_base, old);
+    check(!(ctl.stat[ch].last_valid && ctl.stat[ch].last_count == count), $sformatf(
+          "ch%0d geometry written while count %h is still being finished", ch, count));
+  endtask
+
+  // Enable, end the packet in progress and send pulses of the new geometry.
+  // With busy set, the cut pulse must still be being finished at the enable.
+  task automatic resume(input int ch, inout bit [31:0] c, input int pulses, input bit busy);
+    set_enable(ch, 1'b1);
+    if (busy) begin
+      check(!(ctl.stat[ch].last_valid && ctl.stat[ch].last_count == c - 32'd1), $sformatf(
+            "ch%0d enabled while count %h is still being finished", ch, c - 32'd1));
+    end
+    if (ch == 0) u_dig0.send_samples(1, 1'b1);
+    else u_dig1.send_samples(1, 1'b1);
+    set_release(ch, c);
+    for (int k = 0; k < pulses; k++) send(ch, c++, model_of(ch).n_r());
+  endtask
+
+  // Ring geometry changes while a cut pulse is still being padded. The cut
+  // pulse keeps the geometry of its header, in its slot, its status word and
+  // (CS) its group write, and the pulses after the next enable take the new
+  // one.
+  task automatic run_geometry(input int ch);
+    ingest_model model = model_of(ch);
+    ingest_model old;
+    int log2_nr = model.log2_nr;
+    int log2_slots = model.log2_slots;
+    addr_t ring_base = model.ring_base;
+    addr_t status_base = model.status_base;
+    addr_t ring_moved = ring_base + 40'h40_0000_0000;
+    addr_t status_moved = status_base + 40'h40_0000_0000;
+    bit [31:0] c = {model.expect_count[31:2], 2'b00} + 32'd8;
+
+    // Fill the ring so every slot has known contents
+    set_release(ch, c);
+    for (int k = 0; k < (1 << log2_slots); k++) send(ch, c++, model.n_r());
+    settle(ch, "geometry, full ring");
+
+    // Another N_r at the same bases (shorter on channel 1, longer on channel
+    // 0), written once the cut pulse is padding. The cut pulse is in lane 0 of
+    // its group, behind a gap.
+    c = {c[31:2], 2'b00} + 32'd4;
+    set_release(ch, c - 32'd4);
+    cut_and_change(ch, c++, model.n_r() / 8 - 2, (log2_nr == 8) ? 10 : 8, log2_slots, ring_base,
+                   status_base, 1'b0, old);
+    wait_idle(ch);
+    finish_geometry(ch, old, "geometry, cut pulse before a new N_r");
+    resume(ch, c, (1 << log2_slots) + 1, 1'b0);
+    settle(ch, "geometry, new N_r");
+
+    // New ring and status bases, same N_r, cut in lane 2 after an even cell
+    c = {c[31:2], 2'b10} + 32'd4;
+    set_release(ch, c - 32'd2);
+    send(ch, c - 32'd2, model.n_r());
+    send(ch, c - 32'd1, model.n_r());
+    cut_and_change(ch, c++, model.n_r() / 2 - 14, model.log2_nr, log2_slots, ring_moved,
+                   status_moved, 1'b0, old);
+    wait_idle(ch);
+    finish_geometry(ch, old, "geometry, cut pulse before new bases");
+    resume(ch, c, 6, 1'b0);
+    settle(ch, "geometry, new bases");
+
+    // Longer N_r, fewer slots and the first bases, enabled again while the
+    // cut pulse (lane 1) is still finished against a slow W channel. The next
+    // pulses follow at once, and in the CS build the first of them takes lane
+    // 2 of the same group.
+    c = {c[31:2], 2'b00} + 32'd4;
+    set_release(ch, c);
+    send(ch, c++, model.n_r());
+    wait_idle(ch);
+    cut_and_change(ch, c++, model.n_r() / 4 + 3, model.log2_nr + 1, log2_slots - 1, ring_base,
+                   status_base, 1'b1, old);
+    resume(ch, c, 5, 1'b1);
+    send(ch, c++, model.n_r() / 2);
+    send(ch, c++, model.n_r() + 5);
+    if (ch == 0) u_mem0.w_ready_pct = 70;
+    else u_mem1.w_ready_pct = 70;
+    settle(ch, "geometry, longer N_r after a quick enable");
+    finish_geometry(ch, old, "geometry, cut pulse before a longer N_r");
+
+    // Cut after an odd number of samples while a slow drain of the group
+    // before holds back the cut pulse's writes (CS), so the last even cell
+    // waits at the cut. A gap closes the group before, in lanes 2 and 3.
+    c = {c[31:2], 2'b00} + 32'd4;
+    set_release(ch, c);
+    send(ch, c++, model.n_r());
+    send(ch, c++, model.n_r());
+    if (ch == 0) u_mem0.w_ready_pct = 10;
+    else u_mem1.w_ready_pct = 10;
+    c += 3;
+    if (ch == 0) u_dig0.send_partial(c++, model.n_r() / 4 + 3);
+    else u_dig1.send_partial(c++, model.n_r() / 4 + 3);
+    set_enable(ch, 1'b0);
+    wait_idle(ch);
+    if (ch == 0) u_mem0.w_ready_pct = 70;
+    else u_mem1.w_ready_pct = 70;
+    resume(ch, c, 4, 1'b0);
+    settle(ch, "cut behind a slow drain");
   endtask
 
   // Beats per cycle of one channel sending pulses back to back
@@ -605,6 +774,11 @@ module tb_ingest #(
     join
     u_mem0.w_ready_pct = 70;
     u_mem1.w_ready_pct = 70;
+
+    fork
+      run_geometry(0);
+      run_geometry(1);
+    join
 
     if (CS) begin
       $display("early group writes for pending jobs: %0d and %0d", u_dig0.model.early_writes,

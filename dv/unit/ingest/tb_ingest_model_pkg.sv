@@ -20,6 +20,8 @@ package tb_ingest_model_pkg;
     bit cs;
     int log2_nr;
     int log2_slots;
+    addr_t ring_base;
+    addr_t status_base;
     bit [31:0] gap_limit;
     bit [31:0] dup_window;
     bit [31:0] release_pt;
@@ -112,6 +114,23 @@ package tb_ingest_model_pkg;
       open_count.delete();
       open_written.delete();
       open_flags.delete();
+    endfunction
+
+    // A new ring geometry applies from the first pulse taken after the next
+    // enable. It is set while the channel is disabled, after the cut pulse has
+    // been finished here under the old one, and the ring starts empty. A copy
+    // taken before keeps the expected contents of the old ring.
+    function void start_ring(int new_log2_nr, int new_log2_slots, addr_t new_ring_base,
+                             addr_t new_status_base);
+      log2_nr = new_log2_nr;
+      log2_slots = new_log2_slots;
+      ring_base = new_ring_base;
+      status_base = new_status_base;
+      status_known.delete();
+      status_count.delete();
+      status_flags.delete();
+      data_known.delete();
+      data.delete();
     endfunction
 
     function bit has_room(bit [31:0] count);

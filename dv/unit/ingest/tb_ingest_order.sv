@@ -2,6 +2,8 @@
 // when no sample burst of its slot waits for a response, and the last
 // finished count may move to c only when no status write of c's slot waits.
 // In the CS build a write covers the strobed lanes of a group of four slots.
+// While a channel finishes pulses of an earlier geometry, the testbench sets
+// it in previous, and a write inside its areas belongs to it.
 module tb_ingest_order
   import lip_pkg::*;
 #(
@@ -22,7 +24,11 @@ module tb_ingest_order
     int group;
     bit [3:0] lanes;
     addr_t addr;
+    ingest_cfg_t geometry;
   } write_t;
+
+  ingest_cfg_t previous;
+  bit previous_valid;
 
   write_t issued[$];
   write_t pending[$];
@@ -32,8 +38,23 @@ module tb_ingest_order
   int status_checks;
   logic [31:0] last_seen;
 
-  function automatic bit is_status(addr_t addr);
-    return addr >= cfg.status_base && addr < cfg.status_base + (addr_t'(8) << cfg.log2_slots);
+  function automatic bit is_status(addr_t addr, ingest_cfg_t geometry);
+    return addr >= geometry.status_base
+        && addr < geometry.status_base + (addr_t'(8) << geometry.log2_slots);
+  endfunction
+
+  function automatic bit is_ring(addr_t addr, ingest_cfg_t geometry);
+    return addr >= geometry.ring_base
+        && addr < geometry.ring_base + (addr_t'(4) << (geometry.log2_nr + geometry.log2_slots));
+  endfunction
+
+  function automatic ingest_cfg_t geometry_of(addr_t addr);
+    if (previous_valid && (is_ring(addr, previous) || is_status(addr, previous))) return previous;
+    return cfg;
+  endfunction
+
+  function automatic int slot_of(logic [31:0] count, ingest_cfg_t geometry);
+    return int'(count & ((32'd1 << geometry.log2_slots) - 1));
   endfunction
 
   always @(posedge clk) begin
@@ -45,9 +66,9 @@ module tb_ingest_order
       if (wr.b_valid) void'(pending.pop_front());
 
       if (last_valid && last_count !== last_seen) begin
-        int slot;
-        slot = int'(last_count & ((32'd1 << cfg.log2_slots) - 1));
         foreach (pending[i]) begin
+          int slot;
+          slot = slot_of(last_count, pending[i].geometry);
           if (pending[i].status && (CS ? pending[i].group == slot / 4 && pending[i].lanes[slot%4]
                                         : pending[i].slot == slot)) begin
             $display("ERROR %0t count %h reported before its status word response", $time,
@@ -60,12 +81,17 @@ module tb_ingest_order
 
       if (wr.aw_valid && wr.aw_ready) begin
         write_t entry;
+        ingest_cfg_t geometry;
+        geometry = geometry_of(wr.aw_addr);
         entry.id = next_id++;
-        entry.status = is_status(wr.aw_addr);
-        entry.slot = entry.status ? -1 : int'((wr.aw_addr - cfg.ring_base) >> (cfg.log2_nr + 2));
+        entry.geometry = geometry;
+        entry.status = is_status(wr.aw_addr, geometry);
+        entry.slot = entry.status ? -1
+            : int'((wr.aw_addr - geometry.ring_base) >> (geometry.log2_nr + 2));
         entry.addr = wr.aw_addr;
-        entry.group = entry.status ? int'((wr.aw_addr - cfg.status_base) >> 5)
-            : int'(((wr.aw_addr - cfg.ring_base) & ((addr_t'(8) << cfg.log2_slots) - 1)) >> 5);
+        entry.group = entry.status ? int'((wr.aw_addr - geometry.status_base) >> 5)
+            : int'(((wr.aw_addr - geometry.ring_base)
+                    & ((addr_t'(8) << geometry.log2_slots) - 1)) >> 5);
         entry.lanes = '0;
         issued.push_back(entry);
         pending.push_back(entry);
@@ -94,7 +120,8 @@ module tb_ingest_order
           slot = -1;
           for (int lane = 0; lane < 4; lane++) begin
             if (wr.w_strb[8*lane])
-              slot = int'((issued[0].addr + addr_t'(8 * lane) - cfg.status_base) >> 3);
+              slot = int'((issued[0].addr + addr_t'(8 * lane)
+                           - issued[0].geometry.status_base) >> 3);
           end
           status_checks++;
           foreach (pending[i]) begin
