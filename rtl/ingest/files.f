@@ -10,6 +10,7 @@ rtl/ingest/lip_ingest_cs_wr.sv
 rtl/ingest/lip_ingest_chan.sv
 rtl/ingest/lip_ingest.sv
 rtl/ingest/lip_ingest_chk.sv
+rtl/ingest/lip_ingest_hdr_chk.sv
 rtl/ingest/lip_ingest_wr_chk.sv
 rtl/ingest/lip_ingest_buf_chk.sv
 rtl/ingest/lip_ingest_cs_wr_chk.sv

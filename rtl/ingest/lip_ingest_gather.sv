@@ -237,7 +237,7 @@ module lip_ingest_gather
         GATHER_FILL_CHECK: fill_go = !fill_close;
         GATHER_SAMPLES: begin
           take_item = item_valid && !write_blocked;
-          cut_close = sample_end && item.kind == ITEM_CUT;
+          cut_close = take_item && sample_end && item.kind == ITEM_CUT;
         end
         GATHER_DROP: begin
           take_item = item_valid;

@@ -37,12 +37,14 @@ module lip_ingest_hdr
   } frame_state_t;
 
   typedef struct packed {
+    logic cut;
     logic enabled;
     logic last;
     logic [31:0] data;
   } beat_in_t;
 
   frame_state_t frame_state;
+  logic fall_pending;
   beat_in_t skid_in;
   beat_in_t beat;
   logic beat_valid;
@@ -71,8 +73,17 @@ module lip_ingest_hdr
   logic header_hazard;
   header_class_t header_class;
 
+  // A disabled cycle is remembered until the next accepted beat, which
+  // carries it as its cut bit. The skid can stay full for the whole time
+  // ENABLE is 0, so a cut taken from the live ENABLE alone would be lost.
+  always_ff @(posedge clk) begin
+    if (!rst_n) fall_pending <= 1'b0;
+    else if (!enable) fall_pending <= 1'b1;
+    else if (tvalid && tready) fall_pending <= 1'b0;
+  end
+
   // Input skid
-  assign skid_in = '{enabled: enable, last: tlast, data: tdata};
+  assign skid_in = '{cut: fall_pending || !enable, enabled: enable, last: tlast, data: tdata};
 
   lip_skid #(
       .WIDTH($bits(beat_in_t))
@@ -89,6 +100,8 @@ module lip_ingest_hdr
 
   // Stage 1 loads. A disable sends a cut marker down the pipeline, which ends
   // a pulse in progress and clears the expected count in order with the beats.
+  // It goes ahead of the first beat accepted after the fall, and an enabled
+  // beat behind it is then taken in FRAME_OFF, which discards through tlast.
   assign stage1_ready  = !stage1_valid || stage2_ready;
   assign header_hazard = stage1_valid && (stage1_kind == ITEM_HEADER);
 
@@ -98,9 +111,9 @@ module lip_ingest_hdr
     load_cut = 1'b0;
     beat_ready = 1'b0;
     if ((frame_state == FRAME_HEADER || frame_state == FRAME_BODY)
-        && (beat_valid ? !beat.enabled : !enable)) begin
+        && (beat_valid ? beat.cut : (fall_pending || !enable))) begin
       load_cut   = stage1_ready;
-      beat_ready = stage1_ready && beat_valid;
+      beat_ready = stage1_ready && beat_valid && !beat.enabled;
     end else if (beat_valid) begin
       if (!beat.enabled || frame_state == FRAME_DISCARD || frame_state == FRAME_OFF) begin
         beat_ready = 1'b1;
