@@ -13,6 +13,20 @@ module tb_digitizer (
   int stall_pct = 20;
   longint beats_taken;
 
+  // The channel registers its configuration, so a beat taken in a cycle sees
+  // ENABLE as it was set one cycle before, and as 0 in the cycle after reset
+  logic enable_q = 1'b0;
+  logic enable_before = 1'b0;
+
+  always @(posedge clk) enable_q <= rst_n && enable;
+
+  // A fall reaches the model after the beats taken before it and ahead of
+  // those taken in its first cycle
+  always @(negedge clk) begin
+    if (rst_n && enable_before && !enable_q) model.disable_channel();
+    enable_before = enable_q;
+  end
+
   initial begin
     axis.tvalid = 1'b0;
     axis.tdata  = '0;
@@ -23,6 +37,7 @@ module tb_digitizer (
   // transfer happens at the next rising edge if tready was high
   task automatic send_beat(input logic [31:0] data, input logic last);
     bit taken;
+    bit enabled;
     if (stall_pct > 0 && $urandom_range(99) < stall_pct) begin
       repeat ($urandom_range(4, 1)) @(negedge clk);
     end
@@ -32,12 +47,13 @@ module tb_digitizer (
     axis.tlast  = last;
     forever begin
       taken = axis.tready && rst_n;
+      enabled = enable_q;
       @(posedge clk);
       if (taken) break;
       @(negedge clk);
     end
     axis.tvalid <= 1'b0;
-    model.beat(data, last, enable);
+    model.beat(data, last, enabled);
     beats_taken++;
   endtask
 

@@ -140,10 +140,8 @@ module tb_ingest #(
   endtask
 
   task automatic set_enable(input int ch, input bit value);
-    ingest_model model = model_of(ch);
     repeat (4) @(posedge clk);
     ctl.cfg[ch].enable <= value;
-    if (!value) model.disable_channel();
     repeat (4) @(posedge clk);
   endtask
 
@@ -529,6 +527,134 @@ module tb_ingest #(
     u_mem1.w_ready_pct = 70;
   endtask
 
+  // Waits until channel 1 has taken at least beats beats and holds a beat
+  // with tready low for two cycles, and returns at a rising edge
+  task automatic wait_stall(input longint beats, output bit found);
+    int stalled = 0;
+    found = 0;
+    for (int waited = 0; waited < 20000 && !found; waited++) begin
+      @(negedge clk);
+      if (u_dig1.beats_taken >= beats && axis1.tvalid && !axis1.tready) stalled++;
+      else stalled = 0;
+      found = stalled >= 2;
+    end
+    @(posedge clk);
+  endtask
+
+  // Channel 1 sends pulses of the given lengths back to back. Once it has
+  // taken the first pulse and before_stall beats of the rest and its input
+  // stalls, ENABLE goes low for each of lows cycles, high for a cycle between
+  // them. No beat may be taken in that window, so every change meets the
+  // stalled pipeline. Options hold the W channel to make the stall long, or
+  // reset the block inside it. Pulses skip counts after the window.
+  task automatic cut_in_stall(input string what, input int lengths[$], input int before_stall,
+                              input int lows[$], input bit hold_w, input bit reset_in_stall,
+                              input int skip);
+    ingest_model model = u_dig1.model;
+    bit [31:0] c = model.expect_count;
+    longint start;
+    set_release(1, c);
+    u_dig1.stall_pct = 0;
+    if (hold_w) begin
+      u_mem1.aw_ready_pct = 0;
+      u_mem1.w_ready_pct  = 0;
+    end
+    start = u_dig1.beats_taken;
+    fork
+      foreach (lengths[i]) send(1, c + 32'(i), lengths[i]);
+      begin
+        bit found;
+        longint window_start;
+        wait_stall(start + longint'(lengths[0] + 1 + before_stall), found);
+        check(found, $sformatf("%s: input of channel 1 stalled", what));
+        $display("%s: stalled after %0d beats", what, u_dig1.beats_taken - start);
+        window_start = u_dig1.beats_taken;
+        foreach (lows[i]) begin
+          ctl.cfg[1].enable <= 1'b0;
+          repeat (lows[i]) @(posedge clk);
+          ctl.cfg[1].enable <= 1'b1;
+          @(posedge clk);
+        end
+        @(posedge clk);
+        check(u_dig1.beats_taken == window_start, $sformatf(
+              "%s: no beat taken while ENABLE changed", what));
+        if (reset_in_stall) begin
+          rst_n <= 1'b0;
+          repeat (2) @(posedge clk);
+          u_dig0.model.reset();
+          u_dig1.model.reset();
+          rst_n <= 1'b1;
+        end
+        if (hold_w) begin
+          repeat (200) @(posedge clk);
+          u_mem1.aw_ready_pct = 70;
+          u_mem1.w_ready_pct  = 70;
+        end
+      end
+    join
+    u_dig1.stall_pct = 20;
+    c += 32'(lengths.size() + skip);
+    set_release(1, c);
+    for (int k = 0; k < 3; k++) send(1, c++, model.n_r());
+    settle(1, what);
+  endtask
+
+  // ENABLE low for two cycles at each offset from the start of three short
+  // pulses, so the fall meets every header, sample and tlast among them
+  task automatic cut_sweep(input int offsets);
+    ingest_model model = u_dig1.model;
+    u_dig1.stall_pct = 0;
+    for (int offset = 0; offset < offsets; offset++) begin
+      bit [31:0] c = model.expect_count;
+      set_release(1, c);
+      fork
+        begin
+          send(1, c, 2);
+          send(1, c + 32'd1, 3);
+          send(1, c + 32'd2, 1);
+        end
+        begin
+          repeat (offset) @(posedge clk);
+          ctl.cfg[1].enable <= 1'b0;
+          repeat (2) @(posedge clk);
+          ctl.cfg[1].enable <= 1'b1;
+        end
+      join
+      c += 32'd3;
+      send(1, c++, model.n_r());
+      send(1, c++, model.n_r());
+      settle(1, $sformatf("ENABLE low at offset %0d", offset));
+    end
+    u_dig1.stall_pct = 20;
+  endtask
+
+  // ENABLE changes meeting a stalled input on channel 1, with LOG2_NR 8. A
+  // 4-sample pulse is padded while the next one is open.
+  task automatic run_enable_cuts();
+    int n_r;
+    set_enable(1, 1'b0);
+    configure(1, 8, 3, 40'hA5_0000_0840, 40'hA5_1000_0FC0, 64, 4);
+    u_dig1.model.status_known.delete();
+    u_dig1.model.data_known.delete();
+    set_enable(1, 1'b1);
+    n_r = u_dig1.model.n_r();
+    u_dig1.send_samples(1, 1'b1);
+    u_dig1.model.expect_count = 32'd10;
+    if (!CS) begin
+      cut_in_stall("ENABLE 0 and 1 while padding", '{4, 303}, 1, '{2}, 1'b0, 1'b0, 0);
+      cut_in_stall("cut, then a count that skips", '{4, 303}, 1, '{2}, 1'b0, 1'b0, 9);
+      cut_in_stall("three falls in one stall", '{4, 303}, 1, '{2, 1, 3}, 1'b0, 1'b0, 0);
+      cut_in_stall("fall with no pulse open", '{4, 3, n_r}, 4, '{2}, 1'b0, 1'b0, 0);
+      cut_in_stall("fall behind a header in the skid", '{4, 0, 0, n_r}, 3, '{2}, 1'b0, 1'b0, 0);
+    end
+    cut_in_stall("fall in a long W stall", '{4, n_r, n_r, n_r, n_r, 2 * n_r + 300}, 1, '{2}, 1'b1,
+                 1'b0, 0);
+    cut_in_stall("falls in a long W stall", '{4, n_r, n_r, n_r, n_r, 2 * n_r + 300}, 1, '{1, 2},
+                 1'b1, 1'b0, 3);
+    cut_sweep(24);
+    if (!CS) cut_in_stall("reset with a cut pending", '{4, 303}, 1, '{2}, 1'b0, 1'b1, 0);
+  endtask
+
   initial begin
     ctl.cfg = '0;
     ctl.release_pt = '0;
@@ -605,6 +731,8 @@ module tb_ingest #(
     join
     u_mem0.w_ready_pct = 70;
     u_mem1.w_ready_pct = 70;
+
+    run_enable_cuts();
 
     if (CS) begin
       $display("early group writes for pending jobs: %0d and %0d", u_dig0.model.early_writes,
