@@ -598,14 +598,14 @@ void tb_chain_format(int format, int looks_range, int looks_azimuth,
 }
 
 /*
- * Mean power of the SLC samples, from a scratch run of passes R to C on the
- * model memory. The job's own model reruns those passes from the ring, so
- * the scratch results are simply overwritten.
+ * Mean power of the SLC samples, from a scratch run of every pass before the
+ * output pass on the model memory (R to C, or T to S2). The job's own model
+ * reruns those passes from the ring, so the scratch results are simply
+ * overwritten.
  */
 double tb_chain_mean_power(void)
 {
-    static const enum lip_pass passes[] = {LIP_PASS_R, LIP_PASS_A, LIP_PASS_W,
-                                           LIP_PASS_B, LIP_PASS_C};
+    const enum lip_pass *pass;
     struct lip_model scratch;
     unsigned pulses = lip_job_pulses(&job);
     size_t count = (size_t)lip_job_valid_cells(&job) * pulses;
@@ -614,8 +614,8 @@ double tb_chain_mean_power(void)
 
     if (!model_ready || lip_model_init(&scratch, &job, &channel, &model_memory))
         return -1.0;
-    for (i = 0; i < sizeof passes / sizeof passes[0]; i++)
-        if (lip_model_run_pass(&scratch, passes[i])) {
+    for (pass = lip_model_program(&job); pass[1] != LIP_PASS_NONE; pass++)
+        if (lip_model_run_pass(&scratch, *pass)) {
             lip_model_free(&scratch);
             return -1.0;
         }

@@ -420,6 +420,8 @@ module tb_top #(
       "abort_output": bench.test_abort_output();
       "quiesce_passes": bench.test_quiesce_passes();
       "pop_end": bench.test_pop_end();
+      "stop_power", "cs_stop_power": bench.test_stop_power();
+      "reset_counters": bench.test_reset_counters();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

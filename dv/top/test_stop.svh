@@ -1,4 +1,4 @@
-// Stops and stalls in the middle of a pass: ABORT in the output pass, and QUIESCE in every pass
+// Stops in the output pass by ABORT or an error response, and QUIESCE in every pass
 
 // AW handshakes per ID since the test started
 longint stop_aw[5];
@@ -261,6 +261,270 @@ task test_abort_output();
   check_equal(status & (put("STATUS.IDLE", 1) | field_mask("STATUS.QUEUE_COUNT") |
               field_mask("STATUS.DONE_COUNT")), put("STATUS.IDLE", 1), "STATUS at the end");
   check_equal(mem.outstanding(), 0, "transactions outstanding at the end");
+endtask
+
+// Buffers of the stopped power jobs, apart from the model job's
+localparam longint StopPowerOffset = 40'h2_0000_0000;
+
+typedef enum int {
+  StopAbort,
+  StopWriteError,
+  StopReadError
+} stop_kind_t;
+
+typedef struct {
+  int format;
+  int looks_range;
+  int looks_azimuth;
+  stop_kind_t kind;
+} stop_case_t;
+
+// Format, looks and stop of each stopped job, in turn
+function stop_case_t stop_case(int index);
+  stop_case_t stop;
+  case (index % 8)
+    0: stop = '{1, 3, 5, StopAbort};
+    1: stop = '{2, 8, 8, StopWriteError};
+    2: stop = '{1, 2, 3, StopAbort};
+    3: stop = '{2, 1, 8, StopReadError};
+    4: stop = '{1, 8, 1, StopAbort};
+    5: stop = '{2, 5, 2, StopWriteError};
+    6: stop = '{1, 4, 4, StopReadError};
+    default: stop = '{2, 3, 7, StopAbort};
+  endcase
+  return stop;
+endfunction
+
+function string stop_case_name(stop_case_t stop);
+  string kinds[3] = '{"ABORT", "write error", "read error"};
+  string format;
+  if (stop.format == 1) format = "binary32";
+  else format = "uint16";
+  return $sformatf("%0d x %0d looks, %s, %s", stop.looks_range, stop.looks_azimuth, format,
+                   kinds[stop.kind]);
+endfunction
+
+// Model job of the segment in a power format. The model is left on the job
+// set up last.
+function tb_job stop_power_job(tb_job base, stop_case_t stop, real mean_power, int tag,
+                               longint offset);
+  tb_job job;
+  job = new base;
+  job.tag = tag;
+  job.format = stop.format;
+  job.looks_range = stop.looks_range;
+  job.looks_azimuth = stop.looks_azimuth;
+  if (stop.format == 1)
+    job.out_scale = tb_chain_float_word(1.0 / (job.looks_range * job.looks_azimuth));
+  else
+    job.out_scale = tb_chain_float_word(0.8 * 65535.0 / (job.looks_range * job.looks_azimuth *
+                                                         mean_power));
+  tb_chain_format(job.format, job.looks_range, job.looks_azimuth, job.out_scale);
+  job.out_stride = int'(tb_chain_get("out_stride"));
+  job.work_base += offset;
+  job.out_base += offset;
+  job.dce_base += offset;
+  if (Build != 0) job.aux_base += offset;
+  return job;
+endfunction
+
+// Words of a power job's output area outside its rows that no longer hold
+// the fill
+function longint stop_outside_rows(tb_job job);
+  int rows;
+  int row_bytes;
+  longint address;
+  longint outside;
+  rows = job.valid_cells() / job.looks_range;
+  row_bytes = job.output_samples() / job.looks_azimuth * (job.format == 2 ? 2 : 4);
+  outside = 0;
+  for (int row = 0; row < job.valid_cells(); row++) begin
+    for (int offset = 0; offset < job.out_stride; offset += 4) begin
+      address = job.out_base + longint'(row) * job.out_stride + offset;
+      if ((row >= rows || offset >= row_bytes) && tb_mem_read32(address) != OutputFill) outside++;
+    end
+  end
+  return outside;
+endfunction
+
+// The job to be stopped, run to the hold before its output pass. An error
+// response is armed there on one row of its output or one cell pair of its
+// work buffer, or ABORT0 lands at a random cycle of the output pass.
+task stop_power_run(tb_job job, int slot, stop_case_t stop, int slot_bad, string what,
+                    output bit met);
+  tb_record_t record;
+  logic [31:0] status;
+  logic [31:0] mask;
+  logic [31:0] expected;
+  logic [ 1:0] resp;
+  longint low;
+  longint high;
+  longint outside;
+  longint start;
+  int output_pass;
+  int pass;
+  int place;
+  int delay;
+  int flushes;
+  string where;
+  bit ok;
+
+  met = 0;
+  output_pass = program_pass(program_length() - 1);
+  do begin
+    wait_hold(2_000_000, pass, ok);
+    if (!ok) return;
+    reg_read("STATUS", status);
+    check_equal(get("STATUS.SLOT", status), slot, {what, ": slot of the held job"});
+    if (pass != program_pass(program_length() - 2)) begin
+      command("RESUME");
+      wait_cycles(64);
+    end
+  end while (pass != program_pass(program_length() - 2));
+
+  resp = $urandom_range(1) ? 2'b11 : 2'b10;
+  if (stop.kind == StopWriteError) begin
+    place = $urandom_range(job.valid_cells() / job.looks_range - 1);
+    low   = job.out_base + longint'(place) * job.out_stride;
+    high  = low + job.output_samples() / job.looks_azimuth * (job.format == 2 ? 2 : 4) - 1;
+    mem.add_error(low, high, 0, 1, resp);
+  end else if (stop.kind == StopReadError) begin
+    place = $urandom_range(job.valid_cells() / 2 - 1, 1);
+    low   = job.work_base + longint'(place) * job.pulses() * 16;
+    high  = low + job.pulses() * 16 - 1;
+    mem.add_error(low, high, 1, 0, resp);
+  end
+  flushes = dut.u_out.u_power.u_range.u_power_chk.sample_at_flush;
+  command("RESUME");
+
+  if (stop.kind == StopAbort) begin
+    start = cycle;
+    do begin
+      reg_read("STATUS", status);
+    end while (get("STATUS.PASS", status) != output_pass && cycle - start < 10_000);
+    check_equal(get("STATUS.PASS", status), output_pass, {what, ": output pass started"});
+    delay = $urandom_range(job.valid_cells() * job.pulses() * 9 / 20);
+    wait_cycles(delay);
+    command("ABORT0");
+    where = $sformatf("ABORT0 %0d cycles into pass %s", delay, pass_names[output_pass]);
+  end else if (stop.kind == StopWriteError) begin
+    where = $sformatf("error response on output row %0d at 0x%0h", place, low);
+  end else begin
+    where = $sformatf("error response on cell pair %0d at 0x%0h", place, low);
+  end
+
+  wait_job(job.tag, 1_000_000, record);
+  met = dut.u_out.u_power.u_range.u_power_chk.sample_at_flush != flushes;
+  if (met) where = {where, ", met a sample"};
+  $display("%s: %s, %s", test_name, what, where);
+  mask = put("DONE_STATUS.ABORTED", 1) | put("DONE_STATUS.READ_ERR", 1) |
+      put("DONE_STATUS.WRITE_ERR", 1) | field_mask("DONE_STATUS.ERR_RESP");
+  case (stop.kind)
+    StopAbort: expected = aborted();
+    StopWriteError: expected = put("DONE_STATUS.WRITE_ERR", 1) | put("DONE_STATUS.ERR_RESP", resp);
+    default: expected = put("DONE_STATUS.READ_ERR", 1) | put("DONE_STATUS.ERR_RESP", resp);
+  endcase
+  check_equal(record.status & mask, expected, {what, ": stop bits of the record"});
+  check(record.slot == slot && record.channel == job.channel, $sformatf(
+        "%s: record slot %0d channel %0d", what, record.slot, record.channel));
+  if (slot_bad >= 0) check_equal(record.slot_bad, slot_bad, {what, ": DONE_SLOT_BAD"});
+  if (stop.kind != StopAbort) begin
+    check_equal(record.error_address, mem.first_error_address, {what, ": DONE_ERR_ADDR"});
+    check(record.error_address >= low && record.error_address <= high, $sformatf(
+          "%s: DONE_ERR_ADDR 0x%0h outside 0x%0h to 0x%0h", what, record.error_address, low, high));
+  end
+  mem.clear_errors();
+
+  // Writes owed are completed, and nothing lands outside the rows
+  start = cycle;
+  do begin
+    wait_cycles(64);
+    reg_read("STATUS", status);
+  end while (get("STATUS.IDLE", status) == 0 && cycle - start < 100_000);
+  check_equal(get("STATUS.IDLE", status), 1, {what, ": STATUS.IDLE after the record"});
+  check_equal(mem.outstanding(), 0, {what, ": transactions outstanding after the record"});
+  outside = stop_outside_rows(job);
+  check(outside == 0, $sformatf("%s: %0d words outside the rows changed", what, outside));
+endtask
+
+// Power jobs of both formats and several looks on channel 0, each stopped in
+// its output pass by ABORT0 at a random cycle or by an error response on a
+// random row or cell pair. Each segment carries the job that follows the
+// previous stop, with the same format, and then the next job to be stopped,
+// since a stop releases the segment. The following job must match the model
+// at every pass and over its whole output area. lip_out_power_chk counts the
+// stops that met a sample on its way into the power path, and at least one
+// ABORT0 and one error response must have.
+task test_stop_power();
+  stop_case_t stop;
+  tb_job base;
+  tb_job follow;
+  tb_job stopped;
+  tb_record_t record;
+  logic [31:0] p0;
+  real mean_power;
+  int stops;
+  int follow_slot;
+  int stopped_slot;
+  int slot_bad;
+  int met_abort;
+  int met_error;
+  bit met;
+  string what;
+
+  stops = 8;
+  void'($value$plusargs("stops=%d", stops));
+  set_watchdog(longint'(stops + 1) * 1_500_000);
+  memory_timing_default();
+  reset_all(8);
+  reg_write("CTRL", put("CTRL.STEP", 1));
+  met_abort = 0;
+  met_error = 0;
+
+  p0 = 32'h0000_2000;
+  for (int segment = 0; segment <= stops; segment++) begin
+    jobq_model_setup(p0, base);
+    mean_power = tb_chain_mean_power();
+    check(mean_power > 0.0, $sformatf("mean SLC power %g from the model", mean_power));
+
+    // The model is set up last for the job that follows the previous stop
+    if (segment < stops) begin
+      stop = stop_case(segment);
+      stopped = stop_power_job(base, stop, mean_power, 16'h0D00 + segment, StopPowerOffset);
+      tb_chain_fill(stopped.out_base, longint'(stopped.valid_cells()) * stopped.out_stride,
+                    OutputFill);
+    end
+    if (segment > 0) begin
+      follow = stop_power_job(base, stop_case(segment - 1), mean_power, 16'h0E00 + segment, 0);
+      tb_chain_fill(follow.out_base, longint'(follow.valid_cells()) * follow.out_stride,
+                    OutputFill);
+      submit_expect(follow, 0, follow_slot);
+    end
+    if (segment < stops) submit_expect(stopped, 0, stopped_slot);
+
+    slot_bad = -1;
+    if (segment > 0) begin
+      what = {"after ", stop_case_name(stop_case(segment - 1))};
+      fault_model_run(follow_slot, follow.tag, 2_000_000, what, record);
+      check_equal(record.status, model_status(), {what, ": record status"});
+      check_equal(record.slot_bad, tb_chain_slot_bad(), {what, ": DONE_SLOT_BAD"});
+      check_equal(record.nonfinite, tb_chain_get("nonfinite"), {what, ": DONE_NONFINITE"});
+      check_equal(tb_chain_compare_area(follow.out_base, longint'(follow.valid_cells()) *
+                                        follow.out_stride), 0, {what, ": output area"});
+      slot_bad = tb_chain_slot_bad();
+    end
+    if (segment < stops) begin
+      stop_power_run(stopped, stopped_slot, stop, slot_bad, stop_case_name(stop), met);
+      if (met && stop.kind == StopAbort) met_abort++;
+      if (met && stop.kind != StopAbort) met_error++;
+    end
+    p0 += 32'(base.pulses());
+  end
+
+  $display("%s: %0d ABORT0 and %0d error responses of %0d stops met a sample", test_name,
+           met_abort, met_error, stops);
+  check(met_abort > 0, "no ABORT0 met a sample on its way into the power path");
+  check(met_error > 0, "no error response met a sample on its way into the power path");
 endtask
 
 // Episodes of QUIESCE by where they landed

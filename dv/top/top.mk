@@ -220,6 +220,12 @@ $(eval $(call TB_TEST,abort_output,86))
 $(eval $(call TB_TEST,quiesce_passes,87))
 $(eval $(call TB_TEST,pop_end,88))
 
+# Power jobs stopped in the output pass by ABORT or an error response, and a
+# one-cycle reset with the ingest counters non-zero
+$(eval $(call TB_TEST,stop_power,93))
+$(eval $(call TB_CS_TEST,cs_stop_power,94))
+$(eval $(call TB_TEST,reset_counters,95))
+
 # Random soak of the job queue on both channels
 $(eval $(call TB_TEST,soak,60,+soak_cycles=2000000))
 $(eval $(call TB_CS_TEST,cs_soak,80,+soak_cycles=2000000))

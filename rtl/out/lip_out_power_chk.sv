@@ -108,6 +108,17 @@ module lip_out_power_chk
   a_busy_with_input :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> busy);
 
+  // Samples that met the first cycle of a flush. The top-level stop tests
+  // read this count to show that a stop landed on a sample.
+  // verilator lint_off UNUSEDSIGNAL
+  int unsigned sample_at_flush;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sample_at_flush <= 0;
+    else if (in_valid && flush) sample_at_flush <= sample_at_flush + 1;
+  end
+
 endmodule
 
 bind lip_out_power_range lip_out_power_chk #(
