@@ -143,7 +143,8 @@ make target and top-level tests by ``test-top-<name>``.
        ``cs_reset_copy``
    * - ABORT and error containment
      - ``test-seq``, ``abort_reads``, ``read_error``, ``cs_abort``,
-       ``cs_abort_passes``, ``abort_output``, ``test-axi``, ``test-out``
+       ``cs_abort_passes``, ``abort_output``, ``stop_power``,
+       ``cs_stop_power``, ``test-axi``, ``test-out``
    * - Memory port: ingest first in every write arbitration, ingest write
        errors, error attribution
      - ``test-axi``, ``write_meet``, ``cs_write_error``
@@ -164,7 +165,8 @@ make target and top-level tests by ``test-top-<name>``.
      - ``test-csr``, ``regs``, ``regmap``, ``cs_regmap``, ``reset``,
        ``quiesce_passes``
    * - Reset under traffic and an access in the first cycle after it
-     - ``reset``, ``cs_reset``, ``reset_copy``, ``cs_reset_copy``, and the
+     - ``reset``, ``cs_reset``, ``reset_copy``, ``cs_reset_copy``,
+       ``reset_counters``, and the
        reset cases of ``test-common``, ``test-csr``,
        ``test-seq``, ``test-ingest``, ``test-ct``, ``test-fft``,
        ``test-rcmc``, ``test-dce`` and ``test-out``
@@ -533,6 +535,29 @@ boundary with STEP set.
        submission order, then the active one), the oldest filler gone and
        the job's record last with status 0, its slot and channel 0; VALID 0
        once they are read
+   * - ``stop_power``, ``cs_stop_power``
+     - eight channel 0 power jobs (binary32 and uint16, 1 to 8 looks per
+       axis), each stopped in pass D or S3 by ABORT0 at a random cycle of
+       the pass, by a write error on a random output row or by a read error
+       on a random cell pair of its work buffer; each stop is followed on
+       channel 0 by a job of the same format on the next segment
+     - the stopped job's ABORTED, WRITE_ERR or READ_ERR with ERR_RESP and
+       DONE_ERR_ADDR, its slot, channel and DONE_SLOT_BAD, STATUS.IDLE and
+       nothing outstanding after its record, no byte of its area outside its
+       rows changed; the following job bit-exact at every pass and over its
+       whole output area, with its record status, DONE_SLOT_BAD and
+       DONE_NONFINITE from the model; at least one ABORT0 and one error
+       response land in a cycle in which ``lip_out`` takes a sample, as the
+       count in ``lip_out_power_chk`` shows
+   * - ``reset_counters`` (RD)
+     - ``rst_n`` low at exactly one clock edge while GAP_EVENTS, RESYNCS,
+       OVERFLOWS and WRITE_ERRORS of both channels are non-zero, with a
+       pulse stalled on the channel 0 port and one streaming on channel 1;
+       then traffic with gaps, short and long pulses on both channels
+     - counters, rings and status words against the ingest model before the
+       reset; the APB access and the stream beats of the first cycle after
+       it; every statistics value of both channels 0 after it; counters,
+       rings and status words against the ingest model again afterwards
 
 With the seeds of ``dv/top/top.mk``, each target run alone,
 ``pass_write_error`` passed 68 checks, ``cs_pass_write_error`` 65,
@@ -540,6 +565,13 @@ With the seeds of ``dv/top/top.mk``, each target run alone,
 time. DONE_NONFINITE read 25,344 (the whole image) and 21,744 in
 ``nonfinite`` and 36,864 and 6,528 in ``cs_nonfinite``, equal to the
 model's counts.
+
+A stop that lands in a cycle in which ``lip_out`` takes a sample sends that
+sample into the power path together with the flush, which drops it. With
+the seeds of ``dv/top/top.mk`` this happened at 4 of the 8 stops of
+``stop_power`` (two ABORT0 and two read errors) and at 6 of the 8 of
+``cs_stop_power`` (three ABORT0, two write errors and a read error). The
+two tests passed 297 and 258 checks, and ``reset_counters`` 102.
 
 ``abort_output``, ``quiesce_passes`` and ``pop_end`` run on the RD build
 only. With the seeds of ``dv/top/top.mk`` they passed 57, 349 and

@@ -131,24 +131,25 @@ module lip_ingest_chk
       stat.gap_events
   )));
 
-  // Each event pulse goes with its counter
+  // Each event pulse goes with its counter. The first cycle after reset is
+  // skipped, since $past there returns the count from before a one-cycle reset.
   a_gap_event :
-  assert property (@(posedge clk) disable iff (!rst_n) evt.gap == (stat.gap_events != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 evt.gap == (stat.gap_events != $past(
       stat.gap_events
   )));
 
   a_resync_event :
-  assert property (@(posedge clk) disable iff (!rst_n) evt.resync == (stat.resyncs != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 evt.resync == (stat.resyncs != $past(
       stat.resyncs
   )));
 
   a_overflow_event :
-  assert property (@(posedge clk) disable iff (!rst_n) evt.overflow == (stat.overflows != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 evt.overflow == (stat.overflows != $past(
       stat.overflows
   )));
 
   a_write_error_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) ##1
       evt.write_error == (stat.write_errors != $past(
       stat.write_errors
   )));

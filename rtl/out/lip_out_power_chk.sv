@@ -105,8 +105,10 @@ module lip_out_power_chk
   a_sat_only_uint16 :
   assert property (@(posedge clk) disable iff (!rst_n) out_sat |-> $past(u16));
 
+  // A sample that lip_out takes in its stop cycle enters in the first flush
+  // cycle, and the flush drops it and clears the timer
   a_busy_with_input :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !flush |=> busy);
 
   // Samples that met the first cycle of a flush. The top-level stop tests
   // read this count to show that a stop landed on a sample.

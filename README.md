@@ -314,6 +314,7 @@ RD build, top level:
 | `test-top-abort_queue` | ABORT0 at G - 1, G, G + 1, G + 2, G + 13, G + 27 and G + 28 of a channel 0 job's first load, granted as the channel 1 job ahead of it ends, with two more channel 0 jobs and a second channel 1 job queued behind it | records in the specified order (the ended channel 1 job, then J0, J1, J2 while J0 is still queued, or J1, J2, J0 once its load is cancelled), no AR or AW for the channel 0 jobs, both channel 1 jobs bit-exact at every pass; every aimed cycle hit in 8 tries (310 checks) | |
 | `test-top-copy_wait` | APB reads and writes issued during SUBMIT and UPDATE copies, alone, together and behind a load | PREADY low for exactly the specified cycles (28 after SUBMIT, 19 after UPDATE, 47 after both, 44 behind a load, 0 where no copy runs), never over 73, right data after (49 checks) | at most 73 cycles |
 | `test-top-reset` | block and memory reset together in pass B (32 reads in flight), QUIESCE in pass B (65), then QUIESCE and a block reset in pass B (65), both resets inside a pulse | APB access in the first cycle after each reset, STATUS idle and no record after it, no AR or AW while quiesced, and a job after each reset that ends clean (40 checks) | |
+| `test-top-reset_counters` | `rst_n` low for one clock edge with GAP_EVENTS, RESYNCS, OVERFLOWS and WRITE_ERRORS of both channels non-zero, a pulse stalled on channel 0 and one streaming on channel 1 | APB access and stream beats taken in the first cycle; every statistics value 0 after the reset; rings, status words and counters equal to the ingest model before it and afterwards | |
 | `test-top-reset_copy` | QUIESCE and a block reset during a SUBMIT copy, then a normal job | queue and records empty after the reset; the next job bit-exact at every pass (44 checks) | |
 | `test-top-release_raw_end` | `CH0_RELEASE` write in the cycle the raw pass of a held job completes, once behind and once beyond the floor | `CH0_RELEASE` reads the further of the two values | |
 | `test-top-enable_edge` | first beat of a packet one and two cycles after the access phase of a `CH0_CTRL.ENABLE` write, ENABLE falling and rising | ring, status words and statistics equal to the C ingest model | |
@@ -331,6 +332,7 @@ RD build, top level:
 | `test-top-flagged_slots` | 256 x 256 job on a segment with 16 pulses dropped for overflow, one slot with a write error and 100 slots left from the previous lap by a resynchronization | ring equal to the ingest model; bit-exact at every pass on the ring as it stands; DONE_SLOT_BAD 117 as in the model (38 checks) | |
 | `test-top-nonfinite` | two 256 x 256 jobs, +infinity and then 2^(128 - e) in one azimuth window entry | bit-exact at every pass; DONE_NONFINITE 25,344 and 21,744, as the model counts | |
 | `test-top-abort_output` | ABORT0 in pass D of a channel 0 power job with an output burst open, a channel 0 job queued behind it and a channel 1 job after both | records in the specified order, both ABORTED; no write without its B at the record; nothing outside the stopped job's rows written; the channel 1 job bit-exact at every pass (57 checks) | |
+| `test-top-stop_power` | eight channel 0 power jobs (binary32 and uint16, 1 to 8 looks), each stopped in pass D by ABORT0 at a random cycle or by an error response on a random output row or work cell pair, each followed by a channel 0 job of the same format | stopped jobs' records with their stop bits, response and address; nothing outside their rows written; every following job bit-exact at every pass and over its output area; ABORT0 and error responses both land on a sample entering the power path | |
 | `test-top-quiesce_passes` | QUIESCE in every pass of a job, while its segment streams in, and around RESUME at each hold | nothing outstanding at each QUIESCED, no AR or AW while quiesced, every pass bit-exact, no pulse dropped (349 checks, 61 QUIESCE spells) | |
 | `test-top-pop_end` | DONE_POP from 3 cycles before to 1 cycle after a job's record fills the 16-record store | records in the specified order, the oldest removed, none lost (401 checks) | |
 | `test-top-abort_reads` | reads outstanding (AR minus last R beats) when ABORT0 lands in pass B while channel 1 ingests | 128; the channel 1 job bit-exact at every pass | at least 128 |
@@ -358,6 +360,7 @@ CS build, top level:
 | `test-top-cs_reset` | block and memory reset during S1, then QUIESCE and a block reset during S2 (60 and 33 reads in flight when the pass was reached), each with channel 1 inside a pulse group | APB access and stream beat taken in the first cycle; open group lost and counters cleared as in the model; channel 1 ring exact before and after it resumes; the channel 0 job after each reset bit-exact | |
 | `test-top-cs_disable` | channel 1 disabled in four places inside pulse groups (lanes 1 and 3 cut mid-pulse, lane 0 cut after its header, between pulses), then a gap fill and a resynchronization to counts past the ring | ring, status words and counters equal to the model after each step; channel 0 CS job beside it bit-exact | |
 | `test-top-cs_abort_passes` | ABORT0 in T, S1, S2 and S3, each with a channel 1 CS job queued behind | every channel 0 job aborted; every channel 1 job bit-exact | |
+| `test-top-cs_stop_power` | as `test-top-stop_power`, stopped in S3 | as in the RD build | |
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
 | `test-top-cs_queue` | eight CS jobs of both channels, a ninth from each channel, then ABORT0 and ABORT1 | QUEUE_FULL with the queue unchanged; removed jobs' records in submission order ahead of the active one; freed slots taken by new jobs | |
 | `test-top-cs_soak` | the random job-queue run of `test-top-soak` on the CS build | 278 SUBMITs, 126 accepted (70 QUEUE_FULL, 82 RECORD_FULL), 126 records with none lost or repeated (1 clean and bit-exact, 107 removed, 18 stopped), 8,192 checks | |
