@@ -104,8 +104,6 @@ follows, and the testbench checks each one.
 * A duplicate does not move ``LAST_COUNT``, because it is older than counts
   already reported. ``LAST_VALID`` is set by the first finished pulse after
   reset and stays set.
-* A pulse cut by ``ENABLE`` falling is finished as a short pulse (PADDED, and
-  counted in ``SHORT``).
 * An error response to a status word write is counted in ``WRITE_ERRORS``.
   That slot's status words are then whatever memory kept.
 * The configuration and the release point are registered on entry, so a

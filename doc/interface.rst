@@ -71,7 +71,8 @@ To reset the block alone, firmware first sets ``CTRL.QUIESCE`` and waits for
 sends every W beat it owes for an AW already issued, and collects every R and
 B. ``STATUS.QUIESCED`` is set once nothing is outstanding on any channel. A job
 that is running when QUIESCE is set stalls, and resumes if QUIESCE is cleared
-without a reset.
+without a reset. Its stop by ABORT may wait for QUIESCE to be cleared before
+its record is written.
 
 After reset each digitizer channel discards beats up to and including the next
 ``tlast`` before it takes a header, because the digitizer may be in the middle
@@ -84,12 +85,23 @@ A pulse is one packet. Its first beat is the 32-bit pulse count, each further
 beat is one sample (I in bits 15:0, Q in bits 31:16, both two's complement),
 and ``tlast`` marks the last sample. A packet with ``tlast`` on its header beat
 is a pulse of zero samples. A channel accepts one beat per cycle while it is
-enabled and ring space allows. A channel whose ``CHn_CTRL.ENABLE`` is 0 accepts
-and discards every beat, and on enable it discards through the next ``tlast``
-as after reset. A write of ``CHn_CTRL.ENABLE`` applies to the beats the channel
-accepts from the second cycle after the write's access phase. A beat accepted
-in the cycle right after the access phase is still handled with the old
-setting, so a header there is taken (or discarded) before the change.
+enabled and ring space allows.
+
+A channel whose ``CHn_CTRL.ENABLE`` is 0 accepts and discards every beat once
+it has finished the pulses it holds, so ``tready`` can stay low for a while
+after ENABLE falls. On enable it discards through the next ``tlast`` as after
+reset. The fall of ENABLE cuts the pulse that is open, however long the
+channel's input is stalled, so that pulse ends with the samples accepted before
+the fall applies. A cut pulse gets the flags and counts of a pulse whose
+``tlast`` came with its last accepted sample, so below N_r samples it is PADDED
+and counted in ``SHORT``, at exactly N_r it has no flag, and beyond N_r it is
+TRUNCATED and counted in ``LONG``. A write of ``CHn_CTRL.ENABLE`` applies to
+the beats the channel accepts from the second cycle after the write's access
+phase. A beat accepted in the cycle right after the access phase is still
+handled with the old setting, so a header there is taken (or discarded) before
+the change. A write of ``CHn_GAP_LIMIT`` or ``CHn_DUP_WINDOW`` applies to the
+headers the channel accepts from the second cycle after the write's access
+phase, and an earlier header may meet either value.
 
 Pulse counts are compared modulo 2^32. Let E be the count the channel expects
 next (the last accepted count plus one) and d = (count - E) mod 2^32.
@@ -134,7 +146,7 @@ Each channel writes a raw ring of 2^``LOG2_SLOTS`` slots at
 Firmware must choose a ring that holds a whole segment, 2^``LOG2_SLOTS`` at
 least N_p, because SUBMIT does not compare the two. ``CHn_CFG`` stores
 whatever is written to its fields, and ingest behaviour is not specified
-for a ``LOG2_NR`` outside 8 to 14 or a ``LOG2_SLOTS`` above 20. In
+for a ``LOG2_NR`` outside 8 to ``LOG2_N`` or a ``LOG2_SLOTS`` above 20. In
 the RD build the slot is at ``CHn_RING_BASE + s * N_r * 4``, one 32-bit raw
 sample per cell (the CS layout follows below). After every
 write of the slot's samples has its B response, the channel writes the slot's
@@ -291,7 +303,10 @@ reached P0 + N_p - 1 of the job's segment.
 Changing a channel's ring geometry (``CHn_CFG``, ring and status bases) is
 accepted only while ``CHn_CTRL.ENABLE`` is 0 and no job of that channel is
 queued or active. Otherwise the write is ignored and ``IRQ_STATUS.CFG_REJECT``
-is set. A job whose N_r differs from its channel's ``LOG2_NR`` is rejected.
+is set. A pulse that the channel is still finishing keeps the geometry under
+which its header was taken, and a new geometry applies from the first pulse
+after the next enable. A job whose N_r differs from its channel's ``LOG2_NR``
+is rejected.
 
 Memory port
 -----------
@@ -473,7 +488,7 @@ Channel registers, at 0x040 for channel 0 and 0x060 for channel 1:
    * - 0x04
      - CHn_CFG
      - RW
-     - 3:0 LOG2_NR (8 to 14), 12:8 LOG2_SLOTS (at most 20)
+     - 3:0 LOG2_NR (8 to ``LOG2_N``), 12:8 LOG2_SLOTS (at most 20)
    * - 0x08, 0x0C
      - CHn_RING_BASE_LO, _HI
      - RW
@@ -527,8 +542,11 @@ Completion records, one per ended job, oldest first, up to 16:
      - any write removes the oldest record
 
 The record registers show the oldest record while DONE_TAG.VALID is 1. A
-DONE_POP with no record waiting has no effect. Records are never overwritten,
-because SUBMIT keeps room for the record of every job it accepts (see Jobs).
+DONE_POP with no record waiting has no effect. ``DONE_ERR_ADDR`` is 0 in a
+record without an error response, and ``DONE_SLOT_BAD`` and
+``DONE_NONFINITE`` are 0 for a job removed before it started. Records are
+never overwritten, because SUBMIT keeps room for the record of every job it
+accepts (see Jobs).
 
 Job staging bank, written by firmware before SUBMIT:
 
@@ -540,7 +558,8 @@ Job staging bank, written by firmware before SUBMIT:
      - Fields
    * - 0x100
      - JOB_CTRL
-     - 15:0 TAG, 16 CHANNEL, 17 MODE (0 RD, 1 CS), 18 REPLICA, 19 HOLD,
+     - 15:0 TAG, 16 CHANNEL, 17 MODE (0 RD, 1 CS),
+       18 REPLICA (RD build, ignored by the CS build), 19 HOLD,
        21:20 FORMAT (0 SLC, 1 power binary32, 2 power uint16),
        26:24 LOOKS_RG - 1, 30:28 LOOKS_AZ - 1
    * - 0x104
@@ -588,9 +607,10 @@ Job staging bank, written by firmware before SUBMIT:
 
 Every base is a 40-bit byte address, bits 31:0 in LO and bits 39:32 in
 bits 7:0 of HI, whose bits 31:8 read as 0. ``DONE_ERR_ADDR_HI`` has the same
-layout. ``JOB_P0``, ``JOB_OUT_STRIDE``, ``JOB_OUT_SCALE``, ``CHn_GAP_LIMIT``
-and ``CHn_DUP_WINDOW`` hold all 32 bits. A field narrower than its register
-keeps only its own bits, and the other bits read as 0.
+layout. ``JOB_P0``, ``JOB_OUT_STRIDE``, ``JOB_OUT_SCALE``, ``JOB_GEO0`` to
+``JOB_GEO31``, ``CHn_GAP_LIMIT`` and ``CHn_DUP_WINDOW`` hold all 32 bits. A
+field narrower than its register keeps only its own bits, and the other bits
+read as 0.
 
 The staging bank is read-write and keeps its values after SUBMIT, so firmware
 only rewrites what changes from one job to the next. Ingest statistics, at
@@ -732,7 +752,9 @@ its slot is free for the SUBMIT and it counts once, as a record. RECORD_FULL
 therefore compares ``QUEUE_COUNT`` + ``DONE_COUNT`` with 16, and a DONE_POP
 whose write completed before the CMD write has removed its record already.
 Every accepted job thus has room for its record, and firmware may leave up
-to eight records unread with eight jobs queued.
+to eight records unread with eight jobs queued. Jobs that an ABORT of the same
+write removes still count for its SUBMIT, which acts first, so with eight jobs
+queued or active the SUBMIT is rejected with QUEUE_FULL.
 
 An accepted job gets the queue slot number in ``SUBMIT_RESULT.SLOT``. Jobs run
 one at a time in submission order, whatever their channel. A job's raw pass
@@ -1087,7 +1109,8 @@ The removed jobs end at once, in submission order, so their records come ahead
 of the record of an active job that the same ABORT stops. READ_ERR and
 WRITE_ERR are set for every kind of error response the job received up to its
 record, and ERR_RESP (the AXI response code as received, 2 for SLVERR or 3 for DECERR)
-and the address belong to the first. ABORTED is set when
+and the address belong to the first. A read error response in the same
+cycle as a write error response sets only WRITE_ERR. ABORTED is set when
 ABORT stopped the job, also when an error response arrived in the same
 cycle.
 

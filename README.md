@@ -75,8 +75,9 @@ arithmetic, FFT, phase path, interpolation, chirp scaling and detected power),
   at bin N_r/2, both window tables in the spectrum store from pass T, and
   three multiply lanes at one sample per cycle each.
 - Corner turn with a four-line write-combining buffer (with a transposing
-  mode for the CS aux buffer) and at least 128 reads in flight in every pass,
-  and in-place passes B and C.
+  mode for the CS aux buffer), at least 128 reads in flight in passes B, C,
+  D, S1, S2 and S3 and 256 beats in flight in pass A, and in-place passes B
+  and C.
 - Output as SLC, or as detected power with 1 to 8 looks per axis (3, 5 and
   7 included), written as binary32 or as scaled uint16 with saturation and a
   sticky status bit, in the trim window set by `AZ_START`, at two samples per
