@@ -2,6 +2,7 @@
 // Stream and counter rules of one ingest channel
 module lip_ingest_chk
   import lip_pkg::*;
+  import lip_ingest_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -15,7 +16,12 @@ module lip_ingest_chk
     input ingest_stat_t stat,
     // verilator lint_on UNUSEDSIGNAL
     input ingest_evt_t  evt,
-    input logic         enable
+    input logic         enable,
+
+    input logic           item_valid,
+    input logic           item_ready,
+    input logic           item_header,
+    input ring_geometry_t item_geometry
 );
 
   // Packet starts around a change of the channel's ENABLE input, by their
@@ -82,6 +88,12 @@ module lip_ingest_chk
   function automatic logic stepped(logic [31:0] current, logic [31:0] previous);
     return (current == previous) || (current == previous + 32'd1);
   endfunction
+
+  // A header waiting at the framing output keeps its geometry, although the
+  // framing stage takes the next header's geometry into the same register
+  a_header_geometry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_valid && item_header && !item_ready |=> $stable(item_geometry));
 
   a_stream_held :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
@@ -164,6 +176,10 @@ bind lip_ingest_chan lip_ingest_chk u_chk (
     .tlast(axis.tlast),
     .stat(stat),
     .evt(evt),
-    .enable(cfg.enable)
+    .enable(cfg.enable),
+    .item_valid(item_valid),
+    .item_ready(item_ready),
+    .item_header(item.kind == lip_ingest_pkg::ITEM_HEADER),
+    .item_geometry(item_geometry)
 );
 `endif
