@@ -293,6 +293,13 @@ accepted only while ``CHn_CTRL.ENABLE`` is 0 and no job of that channel is
 queued or active. Otherwise the write is ignored and ``IRQ_STATUS.CFG_REJECT``
 is set. A job whose N_r differs from its channel's ``LOG2_NR`` is rejected.
 
+A pulse that the channel is still finishing keeps the geometry under which
+its header was taken: its N_r, slot count and bases hold for its samples,
+padding and gap fills, its status word and, in the CS build, its group write.
+A new geometry applies from the first pulse taken after the next enable, so
+firmware may write it as soon as ENABLE is 0 (for example right after the
+disable that cuts a pulse) without waiting for the cut pulse to be written.
+
 Memory port
 -----------
 
