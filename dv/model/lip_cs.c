@@ -178,6 +178,21 @@ void lip_cs_ingest_disable(struct lip_cs_ingest *ingest,
     ingest->base.synchronized = 0;
 }
 
+void lip_cs_ingest_set_channel(struct lip_cs_ingest *ingest,
+                               const struct lip_channel *channel,
+                               const struct lip_memory *memory)
+{
+    unsigned cells = 1u << channel->log2_nr;
+    int b;
+
+    lip_cs_ingest_flush(ingest, memory);
+    lip_ingest_set_channel(&ingest->base, channel);
+    for (b = 0; b < 4; b++) {
+        free(ingest->cells[b]);
+        ingest->cells[b] = calloc(cells, sizeof(uint32_t));
+    }
+}
+
 static int cs_slot_free(const struct lip_ingest *ingest, uint32_t count)
 {
     uint32_t ahead = count - ingest->release_point;

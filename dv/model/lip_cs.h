@@ -70,6 +70,14 @@ void lip_cs_ingest_flush(struct lip_cs_ingest *ingest,
 void lip_cs_ingest_disable(struct lip_cs_ingest *ingest,
                            const struct lip_memory *memory);
 
+/*
+ * A new ring geometry for the packets that follow. A group that is still
+ * open is written out first, under the geometry its lanes were taken with.
+ */
+void lip_cs_ingest_set_channel(struct lip_cs_ingest *ingest,
+                               const struct lip_channel *channel,
+                               const struct lip_memory *memory);
+
 /* Reset: the open group is lost and every counter and register is cleared */
 void lip_cs_ingest_reset(struct lip_cs_ingest *ingest);
 

@@ -13,6 +13,12 @@ void lip_ingest_init(struct lip_ingest *ingest,
     ingest->dup_window = 16;
 }
 
+void lip_ingest_set_channel(struct lip_ingest *ingest,
+                            const struct lip_channel *channel)
+{
+    ingest->channel = *channel;
+}
+
 static int slot_free(const struct lip_ingest *ingest, uint32_t count)
 {
     uint32_t ahead = count - ingest->release_point;

@@ -49,4 +49,12 @@ void lip_ingest_packet(struct lip_ingest *ingest, uint32_t count,
                        const uint32_t *samples, unsigned sample_count,
                        const struct lip_memory *memory);
 
+/*
+ * A new ring geometry (CHn_CFG and the bases) for the packets that follow.
+ * A packet already given keeps the geometry under which it was written, and
+ * the counters and the expected count stay as they are.
+ */
+void lip_ingest_set_channel(struct lip_ingest *ingest,
+                            const struct lip_channel *channel);
+
 #endif

@@ -105,6 +105,10 @@ module tb_axi_mem
   longint watch_reads;
   int violations;
 
+  // Every W beat while logging is on, for tests that check where writes land
+  bit log_writes;
+  tb_write_beat_t write_log[$];
+
   // Pass boundaries of one area in runs without STEP. Copy k is taken at the
   // first read of the area after k full writes of it, which for the work
   // buffer is the start of the pass that reads what the last one wrote.
@@ -316,6 +320,14 @@ module tb_axi_mem
         burst_t entry;
         entry = aw_queue[0];
         if (entry.resp == 2'b00) tb_mem_write_beat(entry.address + 32 * w_beat, wdata, wstrb);
+        if (log_writes) begin
+          tb_write_beat_t logged;
+          logged.cycle = cycle;
+          logged.address = entry.address + 32 * w_beat;
+          logged.strobe = wstrb;
+          logged.id = entry.id;
+          write_log.push_back(logged);
+        end
         if (in_snapshot(entry.address + 32 * w_beat, entry.address + 32 * w_beat + 31))
           snapshot_written += $countones(wstrb);
         if (wlast != (w_beat == entry.beats - 1))

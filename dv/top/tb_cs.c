@@ -17,7 +17,7 @@
 
 static struct lip_cs_ingest ingest[2];
 static int ingest_ready[2];
-static struct lip_sparse_memory *ingest_sparse;
+static struct tb_tracked_memory ingest_tracked;
 static struct lip_memory ingest_memory;
 static uint32_t packet[2][16384 + 64];
 
@@ -29,10 +29,8 @@ int tb_cs_ingest_init(int channel_no, int log2_nr, int log2_slots,
 
     if (channel_no < 0 || channel_no > 1)
         return -1;
-    if (!ingest_sparse) {
-        ingest_sparse = lip_sparse_memory_new();
-        ingest_memory = lip_sparse_memory_port(ingest_sparse);
-    }
+    if (!ingest_tracked.data)
+        ingest_memory = tb_tracked_port(&ingest_tracked);
     if (ingest_ready[channel_no])
         lip_cs_ingest_free(&ingest[channel_no]);
     memset(&channel, 0, sizeof channel);
@@ -49,7 +47,7 @@ int tb_cs_ingest_init(int channel_no, int log2_nr, int log2_slots,
 
 const struct lip_memory *tb_cs_ingest_memory(void)
 {
-    return ingest_sparse ? &ingest_memory : NULL;
+    return ingest_tracked.data ? &ingest_memory : NULL;
 }
 
 void tb_cs_ingest_sample(int channel_no, int index, int value)
@@ -92,6 +90,51 @@ void tb_cs_ingest_disable(int channel_no)
 {
     if (channel_no >= 0 && channel_no <= 1 && ingest_ready[channel_no])
         lip_cs_ingest_disable(&ingest[channel_no], &ingest_memory);
+}
+
+/* Geometry taken at an enable, for the packets after it */
+void tb_cs_ingest_geometry(int channel_no, int log2_nr, int log2_slots,
+                           long long ring_base, long long status_base)
+{
+    struct lip_channel channel;
+
+    if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
+        return;
+    memset(&channel, 0, sizeof channel);
+    channel.log2_nr = log2_nr;
+    channel.log2_slots = log2_slots;
+    channel.ring_base = (uint64_t)ring_base;
+    channel.status_base = (uint64_t)status_base;
+    lip_cs_ingest_set_channel(&ingest[channel_no], &channel, &ingest_memory);
+}
+
+/* Preset areas of both memories, and the bytes the model writes after */
+void tb_cs_ingest_fill(long long address, long long bytes, int value)
+{
+    if (!ingest_tracked.data)
+        ingest_memory = tb_tracked_port(&ingest_tracked);
+    tb_tracked_fill(&ingest_tracked, (uint64_t)address, (uint64_t)bytes,
+                    (uint32_t)value);
+}
+
+void tb_cs_ingest_forget(void)
+{
+    if (!ingest_tracked.data)
+        ingest_memory = tb_tracked_port(&ingest_tracked);
+    tb_tracked_forget(&ingest_tracked);
+}
+
+int tb_cs_ingest_written(long long beat_address)
+{
+    return (int)tb_tracked_mask(&ingest_tracked, (uint64_t)beat_address);
+}
+
+long long tb_cs_ingest_compare_area(long long address, long long bytes)
+{
+    if (!ingest_tracked.data)
+        return -1;
+    return tb_tracked_compare(&ingest_tracked, (uint64_t)address,
+                              (uint64_t)bytes, "CS ingest model");
 }
 
 /* Same address range as the memory's error injection, inclusive */

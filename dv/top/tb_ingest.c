@@ -9,8 +9,9 @@
 #include "tb_top.h"
 
 static struct lip_ingest ingest[2];
-static struct lip_sparse_memory *sparse;
+static struct tb_tracked_memory tracked;
 static struct lip_memory memory;
+static uint32_t given[2][16384 + 64];
 
 /* Same hash as pattern_sample in tb_pkg */
 uint32_t tb_pattern_sample(int channel, uint32_t count, int index)
@@ -30,10 +31,8 @@ void tb_ingest_init(int channel, int log2_nr, int log2_slots,
 {
     struct lip_channel config;
 
-    if (!sparse) {
-        sparse = lip_sparse_memory_new();
-        memory = lip_sparse_memory_port(sparse);
-    }
+    if (!tracked.data)
+        memory = tb_tracked_port(&tracked);
     memset(&config, 0, sizeof config);
     config.log2_nr = log2_nr;
     config.log2_slots = log2_slots;
@@ -47,7 +46,7 @@ void tb_ingest_init(int channel, int log2_nr, int log2_slots,
 /* Memory of the model rings, for a segment preloaded into both */
 const struct lip_memory *tb_ingest_memory(void)
 {
-    return sparse ? &memory : NULL;
+    return tracked.data ? &memory : NULL;
 }
 
 void tb_ingest_release(int channel, int point)
@@ -71,6 +70,66 @@ void tb_ingest_packet(int channel, int count, int length)
     lip_ingest_packet(&ingest[channel & 1], (uint32_t)count, samples,
                       (unsigned)length, &memory);
     free(samples);
+}
+
+/* Samples of the next packet as the port took them */
+void tb_ingest_sample(int channel, int index, int value)
+{
+    if (index >= 0 && index < (int)(sizeof given[0] / sizeof given[0][0]))
+        given[channel & 1][index] = (uint32_t)value;
+}
+
+void tb_ingest_taken(int channel, int count, int length)
+{
+    unsigned kept = (unsigned)length;
+
+    if (kept > sizeof given[0] / sizeof given[0][0])
+        kept = sizeof given[0] / sizeof given[0][0];
+    lip_ingest_packet(&ingest[channel & 1], (uint32_t)count,
+                      given[channel & 1], kept, &memory);
+}
+
+/* Geometry taken at an enable, for the packets after it */
+void tb_ingest_geometry(int channel, int log2_nr, int log2_slots,
+                        long long ring_base, long long status_base)
+{
+    struct lip_channel config;
+
+    memset(&config, 0, sizeof config);
+    config.log2_nr = log2_nr;
+    config.log2_slots = log2_slots;
+    config.ring_base = (uint64_t)ring_base;
+    config.status_base = (uint64_t)status_base;
+    lip_ingest_set_channel(&ingest[channel & 1], &config);
+}
+
+/* Preset areas of both memories, and the bytes the model writes after */
+void tb_ingest_fill(long long address, long long bytes, int value)
+{
+    if (!tracked.data)
+        memory = tb_tracked_port(&tracked);
+    tb_tracked_fill(&tracked, (uint64_t)address, (uint64_t)bytes,
+                    (uint32_t)value);
+}
+
+void tb_ingest_forget(void)
+{
+    if (!tracked.data)
+        memory = tb_tracked_port(&tracked);
+    tb_tracked_forget(&tracked);
+}
+
+int tb_ingest_written(long long beat_address)
+{
+    return (int)tb_tracked_mask(&tracked, (uint64_t)beat_address);
+}
+
+long long tb_ingest_compare_area(long long address, long long bytes)
+{
+    if (!tracked.data)
+        return -1;
+    return tb_tracked_compare(&tracked, (uint64_t)address, (uint64_t)bytes,
+                              "ingest model");
 }
 
 long long tb_ingest_stat(int channel, const char *name)
@@ -120,7 +179,7 @@ long long tb_ingest_compare(int channel)
     struct lip_mismatch first;
     uint64_t bad, status_bad;
 
-    if (!sparse)
+    if (!tracked.data)
         return -1;
     bad = lip_model_compare_region(&memory, tb_mem_port(), config->ring_base,
                                    slots << config->log2_nr << 2, &first);

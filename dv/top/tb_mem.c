@@ -1,5 +1,6 @@
 /* Sparse memory behind the testbench AXI model */
 #include <stdint.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 #include <time.h>
@@ -167,6 +168,112 @@ const struct lip_memory *tb_mem_snapshot_port(int index)
     ports[index].read = snapshot_read;
     ports[index].write = snapshot_write;
     return &ports[index];
+}
+
+/*
+ * Tracked model memory. Marking starts with the first forget, so that models
+ * that never ask for their written bytes pay nothing for them.
+ */
+static void tracked_read(void *context, uint64_t address, void *data,
+                         size_t bytes)
+{
+    struct tb_tracked_memory *tracked = context;
+    struct lip_memory data_port = lip_sparse_memory_port(tracked->data);
+
+    data_port.read(data_port.context, address, data, bytes);
+}
+
+static void tracked_write(void *context, uint64_t address, const void *data,
+                          size_t bytes)
+{
+    struct tb_tracked_memory *tracked = context;
+    struct lip_memory data_port = lip_sparse_memory_port(tracked->data);
+    uint8_t marks[64];
+
+    data_port.write(data_port.context, address, data, bytes);
+    if (!tracked->written)
+        return;
+    memset(marks, 0xFF, sizeof marks);
+    while (bytes > 0) {
+        size_t chunk = bytes < sizeof marks ? bytes : sizeof marks;
+        struct lip_memory written_port =
+            lip_sparse_memory_port(tracked->written);
+
+        written_port.write(written_port.context, address, marks, chunk);
+        address += chunk;
+        bytes -= chunk;
+    }
+}
+
+struct lip_memory tb_tracked_port(struct tb_tracked_memory *tracked)
+{
+    struct lip_memory port;
+
+    if (!tracked->data)
+        tracked->data = lip_sparse_memory_new();
+    port.context = tracked;
+    port.read = tracked_read;
+    port.write = tracked_write;
+    return port;
+}
+
+void tb_tracked_forget(struct tb_tracked_memory *tracked)
+{
+    lip_sparse_memory_free(tracked->written);
+    tracked->written = lip_sparse_memory_new();
+}
+
+/* Bit i set when the model wrote byte i of the 32-byte beat */
+uint32_t tb_tracked_mask(struct tb_tracked_memory *tracked,
+                         uint64_t beat_address)
+{
+    struct lip_memory written_port;
+    uint8_t marks[32];
+    uint32_t mask = 0;
+    int i;
+
+    if (!tracked->written)
+        return 0;
+    written_port = lip_sparse_memory_port(tracked->written);
+    written_port.read(written_port.context, beat_address & ~(uint64_t)31,
+                      marks, sizeof marks);
+    for (i = 0; i < 32; i++)
+        if (marks[i])
+            mask |= 1u << i;
+    return mask;
+}
+
+/* Preset contents, written alike into the testbench memory, unmarked */
+void tb_tracked_fill(struct tb_tracked_memory *tracked, uint64_t address,
+                     uint64_t bytes, uint32_t value)
+{
+    struct lip_memory data_port = lip_sparse_memory_port(tracked->data);
+    uint64_t i;
+
+    for (i = 0; i + 4 <= bytes; i += 4) {
+        lip_memory_write_word(&data_port, address + i, value);
+        lip_memory_write_word(store_port(), address + i, value);
+    }
+}
+
+long long tb_tracked_compare(struct tb_tracked_memory *tracked,
+                             uint64_t address, uint64_t bytes,
+                             const char *what)
+{
+    struct lip_memory data_port = lip_sparse_memory_port(tracked->data);
+    struct lip_mismatch first;
+    uint64_t bad;
+
+    memset(&first, 0, sizeof first);
+    bad = lip_model_compare_region(&data_port, store_port(), address, bytes,
+                                   &first);
+    if (bad)
+        printf("%s: %llu words differ in 0x%010llx + 0x%llx, first at "
+               "0x%010llx: expected 0x%08x, seen 0x%08x\n",
+               what, (unsigned long long)bad, (unsigned long long)address,
+               (unsigned long long)bytes, (unsigned long long)first.address,
+               first.expected, first.actual);
+    return (long long)bad;
 }
 
 double tb_wall_seconds(void)

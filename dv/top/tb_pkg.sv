@@ -152,6 +152,34 @@ package tb_pkg;
     input string name
   );
   import "DPI-C" function longint tb_ingest_compare(input int channel);
+  import "DPI-C" function void tb_ingest_sample(
+    input int channel,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void tb_ingest_taken(
+    input int channel,
+    input int count,
+    input int length
+  );
+  import "DPI-C" function void tb_ingest_geometry(
+    input int channel,
+    input int log2_nr,
+    input int log2_slots,
+    input longint ring_base,
+    input longint status_base
+  );
+  import "DPI-C" function void tb_ingest_fill(
+    input longint address,
+    input longint bytes,
+    input int value
+  );
+  import "DPI-C" function void tb_ingest_forget();
+  import "DPI-C" function int tb_ingest_written(input longint beat_address);
+  import "DPI-C" function longint tb_ingest_compare_area(
+    input longint address,
+    input longint bytes
+  );
 
   import "DPI-C" function void tb_chain_mode(input int mode);
   import "DPI-C" function void tb_cs_variant(input int variant);
@@ -192,6 +220,24 @@ package tb_pkg;
     input longint high
   );
   import "DPI-C" function void tb_cs_ingest_clear_errors(input int channel);
+  import "DPI-C" function void tb_cs_ingest_geometry(
+    input int channel,
+    input int log2_nr,
+    input int log2_slots,
+    input longint ring_base,
+    input longint status_base
+  );
+  import "DPI-C" function void tb_cs_ingest_fill(
+    input longint address,
+    input longint bytes,
+    input int value
+  );
+  import "DPI-C" function void tb_cs_ingest_forget();
+  import "DPI-C" function int tb_cs_ingest_written(input longint beat_address);
+  import "DPI-C" function longint tb_cs_ingest_compare_area(
+    input longint address,
+    input longint bytes
+  );
   import "DPI-C" function int tb_cs_ingest_slot_bad(
     input int channel,
     input int p0,
@@ -213,6 +259,35 @@ package tb_pkg;
     input int word
   );
   import "DPI-C" function void tb_cs_model_update(input int ambiguity);
+
+  // Port logs: a stream beat taken, an APB write access, a W beat
+  typedef struct {
+    longint cycle;
+    logic [31:0] data;
+    bit last;
+  } tb_beat_t;
+
+  typedef struct {
+    longint cycle;
+    logic [15:0] address;
+    logic [31:0] data;
+    logic [3:0] strobe;
+  } tb_apb_write_t;
+
+  typedef struct {
+    longint cycle;
+    longint address;
+    logic [31:0] strobe;
+    logic [3:0] id;
+  } tb_write_beat_t;
+
+  // Ring geometry of a channel, as CHn_CFG and the bases hold it
+  typedef struct {
+    int log2_nr;
+    int log2_slots;
+    longint ring_base;
+    longint status_base;
+  } tb_geometry_t;
 
   // Pattern sample of pulse count and index, different per channel
   function automatic logic [31:0] pattern_sample(int channel, logic [31:0] count, int index);

@@ -14,4 +14,20 @@ const struct lip_memory *tb_mem_snapshot_port(int index);
 const struct lip_memory *tb_ingest_memory(void);
 const struct lip_memory *tb_cs_ingest_memory(void);
 
+/* Model memory that can also mark every byte the model writes */
+struct tb_tracked_memory {
+    struct lip_sparse_memory *data;
+    struct lip_sparse_memory *written;
+};
+
+struct lip_memory tb_tracked_port(struct tb_tracked_memory *tracked);
+void tb_tracked_forget(struct tb_tracked_memory *tracked);
+uint32_t tb_tracked_mask(struct tb_tracked_memory *tracked,
+                         uint64_t beat_address);
+void tb_tracked_fill(struct tb_tracked_memory *tracked, uint64_t address,
+                     uint64_t bytes, uint32_t value);
+long long tb_tracked_compare(struct tb_tracked_memory *tracked,
+                             uint64_t address, uint64_t bytes,
+                             const char *what);
+
 #endif

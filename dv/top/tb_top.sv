@@ -226,6 +226,14 @@ module tb_top #(
   longint header_cycle[2];
   bit in_packet[2];
 
+  // With port logging on, every beat taken on each stream and every APB
+  // write access, and the first word and beat count of the latest packet
+  bit port_logging;
+  tb_beat_t beat_log[2][$];
+  tb_apb_write_t apb_write_log[$];
+  logic [31:0] packet_word[2];
+  int packet_beats[2];
+
   always @(posedge clk) begin
     monitor_cycle++;
     if (!mem_rst_n) begin
@@ -238,11 +246,31 @@ module tb_top #(
     if (psel && penable && pready && pwrite) begin
       apb_write_cycle   = monitor_cycle;
       apb_write_address = paddr;
+      if (port_logging) begin
+        tb_apb_write_t write;
+        write.cycle = monitor_cycle;
+        write.address = paddr;
+        write.data = pwdata;
+        write.strobe = pstrb;
+        apb_write_log.push_back(write);
+      end
     end
     for (int channel = 0; channel < 2; channel++) begin
       if (tvalid[channel] && tready[channel]) begin
-        if (!in_packet[channel]) header_cycle[channel] = monitor_cycle;
+        if (!in_packet[channel]) begin
+          header_cycle[channel] = monitor_cycle;
+          packet_word[channel]  = tdata[channel];
+          packet_beats[channel] = 0;
+        end
+        packet_beats[channel]++;
         in_packet[channel] = !tlast[channel];
+        if (port_logging) begin
+          tb_beat_t beat;
+          beat.cycle = monitor_cycle;
+          beat.data = tdata[channel];
+          beat.last = tlast[channel];
+          beat_log[channel].push_back(beat);
+        end
       end
     end
   end
@@ -296,6 +324,7 @@ module tb_top #(
     `include "test_collect.svh"
     `include "test_faults.svh"
     `include "test_stop.svh"
+    `include "test_cut.svh"
   endclass
 
   tb_bench bench;
@@ -420,6 +449,8 @@ module tb_top #(
       "abort_output": bench.test_abort_output();
       "quiesce_passes": bench.test_quiesce_passes();
       "pop_end": bench.test_pop_end();
+      "cut_geometry", "cs_cut_geometry": bench.test_cut_geometry();
+      "enable_toggle", "cs_enable_toggle": bench.test_enable_toggle();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

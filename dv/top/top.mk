@@ -220,6 +220,13 @@ $(eval $(call TB_TEST,abort_output,86))
 $(eval $(call TB_TEST,quiesce_passes,87))
 $(eval $(call TB_TEST,pop_end,88))
 
+# Ring geometry written while a cut pulse is finished, and ENABLE written 0
+# and 1 while a channel pads a short pulse
+$(eval $(call TB_TEST,cut_geometry,93))
+$(eval $(call TB_CS_TEST,cs_cut_geometry,95))
+$(eval $(call TB_TEST,enable_toggle,94))
+$(eval $(call TB_CS_TEST,cs_enable_toggle,96))
+
 # Random soak of the job queue on both channels
 $(eval $(call TB_TEST,soak,60,+soak_cycles=2000000))
 $(eval $(call TB_CS_TEST,cs_soak,80,+soak_cycles=2000000))
