@@ -127,6 +127,10 @@ make target and top-level tests by ``test-top-<name>``.
        pulse groups, early CS group writes
      - ``test-ingest``, ``enable_edge``, ``cs_enable_edge``,
        ``disable_pulse``, ``cs_disable``, ``cs_submit_group``
+   * - Ring geometry written while a cut pulse is finished, ENABLE written 0
+       and 1 while the channel's input is stalled
+     - ``cut_geometry``, ``cs_cut_geometry``, ``enable_toggle``,
+       ``cs_enable_toggle``
    * - Job queue, validation, release point, holds and STEP
      - ``test-seq``, ``queue``, ``cs_queue``, ``regs``, ``release_raw_end``,
        ``cs_release_raw_end``, ``job_end``, ``cs_job_end``, ``soak``,
@@ -458,6 +462,72 @@ after the held job has ended. A trace of the RD run shows the write on
 pass completion. Both builds hit it on the second try and again on the
 third (``release_raw_end`` and ``cs_release_raw_end`` on the RTL of commit
 ``c71fa66``).
+
+Cut pulses
+----------
+
+``cut_geometry``, ``cs_cut_geometry``, ``enable_toggle`` and
+``cs_enable_toggle`` check what a fall of ``CHn_CTRL.ENABLE`` does to the
+pulse in progress. The samples that a cut pulse keeps depend on the cycle in
+which each beat was taken, so these tests feed the C ingest models from the
+port monitor of ``tb_top``. It logs every beat a channel takes and every APB
+write, each with its cycle, and the testbench replays the log by the framing
+rules of the interface specification. A ``CHn_CTRL`` write whose access
+phase is cycle a applies to the beats taken from cycle a + 2. The fall ends
+the open pulse with the samples taken before it, and the rise discards
+through the next ``tlast`` and brings in the ring geometry that the
+registers hold at that point. A pulse therefore stays under the geometry
+its header was taken with, and a new geometry applies from the first pulse
+after the next enable.
+
+Each phase ends with the channel finished and compared. Every counter is
+compared with the model, and so are the rings and status areas of the old
+and of the new geometry, with 4 KB around each, which both memories preset
+with the same words. Every W beat since the previous comparison must also
+strobe only bytes that the model wrote in that phase, so a write anywhere
+else in memory fails too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Input
+     - Outcome checked
+   * - ``cut_geometry``, ``cs_cut_geometry``
+     - channel 0, N_r 1,024 (CS: 512) and 4 slots: pulses 34 and 35, then
+       after a pause pulse 36, cut after 126 samples (CS: 114). Firmware
+       reads STATUS until IDLE (the first read), waits 2 cycles and writes
+       ``CH0_CFG`` with N_r 256 (CS: ring base 0xB5_FFFE_0000 and status
+       base 0xFF_FC00_0000), then pulses 40 to 43 after the next enable.
+       Then 24 rounds from reset, each in a memory region of its own: N_r of
+       256 to 1,024 made shorter, longer or kept, 4 to 16 slots, bases
+       moved or kept, cut while the pulse streams or while its input is
+       stalled, with or without STATUS polling, 0 to 250 cycles before the
+       writes
+     - the cut pulse padded to its own N_r in its own slot of the old ring,
+       its status word (CS: its group's block beats and status beat) at the
+       old bases, CFG_REJECT 0, nothing written elsewhere, and the pulses
+       after the enable in the new ring
+   * - ``enable_toggle``, ``cs_enable_toggle``
+     - channel 1, N_r 256: pulse 10 of 4 samples, then pulse 11 of 303.
+       Once 3 samples of pulse 11 are taken and tready is low,
+       ``CH1_CTRL`` is written 0 and, in the next access, 1. Pulses 20 and
+       21 follow in the same stream. Then 24 rounds with N_r of 256 to
+       1,024, a short pulse of random length, the toggle after 0 to 4
+       samples of the next pulse, with or without waiting for tready low, 0
+       to 40 cycles between the two writes and a count jump of 1 to 40, and
+       12 rounds in which the memory refuses AW until tready has been low
+       inside a packet for 1 to 40 cycles, the toggle is written, and AW
+       stays refused for up to 600 cycles more
+     - pulse 11 padded, flagged PADDED and counted in ``SHORT``, the rest of
+       its packet discarded and pulse 20 taken as is; in every round the
+       cut pulse, counters, rings and W beats equal to the model. The CS
+       channel takes beats while it pads, so its pulse 11 keeps the samples
+       taken before the fall, and the held rounds stall its input
+
+``+cut_rounds``, ``+toggle_rounds`` and ``+held_rounds`` set the number of
+random rounds, and ``+cut_debug`` lists the W beats of each phase as runs
+of consecutive beats.
 
 Faults inside a job
 -------------------
