@@ -73,8 +73,8 @@ function void replay_write(int channel, tb_apb_write_t write);
   tb_geometry_t geometry;
   int address;
   address = int'(write.address);
-  check(write.strobe == 4'hF, $sformatf(
-        "replay: write to 0x%03h with strobes %b", address, write.strobe));
+  if (write.strobe != 4'hF)
+    check(0, $sformatf("replay: write to 0x%03h with strobes %b", address, write.strobe));
   geometry = replay_registers[channel];
   if (address == reg_addr(channel_reg(channel, "CTRL"))) begin
     bit enable;
