@@ -454,13 +454,13 @@ task test_cut_geometry();
               "fixed input: samples taken before the cut");
 
   // Cut pulse padded in its own slot of the old ring, status at the old base
-  check_equal(32'(tb_mem_read32(from.status_base)), 36, "fixed input: count word of slot 0");
-  check_equal(32'(tb_mem_read32(from.status_base + 4)), 2, "fixed input: flags of slot 0");
+  check_equal(unsigned'(tb_mem_read32(from.status_base)), 36, "fixed input: count word of slot 0");
+  check_equal(unsigned'(tb_mem_read32(from.status_base + 4)), 2, "fixed input: flags of slot 0");
   if (Build == 0)
-    check_equal(32'(tb_mem_read32(from.ring_base + 4 * 1023)), 0,
+    check_equal(unsigned'(tb_mem_read32(from.ring_base + 4 * 1023)), 0,
                 "fixed input: last cell of slot 0");
   else
-    check_equal(32'(tb_mem_read32(from.ring_base + 32 * 255 + 4)), 0,
+    check_equal(unsigned'(tb_mem_read32(from.ring_base + 32 * 255 + 4)), 0,
                 "fixed input: last cell of lane 0");
   cut_next("fixed input", channel, to, 40, 4);
   from   = to;
@@ -666,11 +666,11 @@ task test_enable_toggle();
   check_equal(model_stat(channel, "SHORT"), 2, "fixed input: model SHORT");
   check_equal(model_stat(channel, "GAP_EVENTS"), 0, "fixed input: model GAP_EVENTS");
   check_equal(model_stat(channel, "RESYNCS"), 0, "fixed input: model RESYNCS");
-  check_equal(32'(tb_mem_read32(STATUS1 + 8 * 11)), 11, "fixed input: count word of slot 11");
-  check_equal(32'(tb_mem_read32(STATUS1 + 8 * 11 + 4)), 2, "fixed input: flags of slot 11");
-  check_equal(32'(tb_mem_read32(STATUS1 + 8 * 20)), 20, "fixed input: count word of slot 20");
-  check_equal(32'(tb_mem_read32(STATUS1 + 8 * 20 + 4)), 0, "fixed input: flags of slot 20");
-  check_equal(32'(tb_mem_read32(cell_address(geometry, 11, replay_cut_samples[channel]))), 0,
+  check_equal(unsigned'(tb_mem_read32(STATUS1 + 8 * 11)), 11, "fixed input: count word of slot 11");
+  check_equal(unsigned'(tb_mem_read32(STATUS1 + 8 * 11 + 4)), 2, "fixed input: flags of slot 11");
+  check_equal(unsigned'(tb_mem_read32(STATUS1 + 8 * 20)), 20, "fixed input: count word of slot 20");
+  check_equal(unsigned'(tb_mem_read32(STATUS1 + 8 * 20 + 4)), 0, "fixed input: flags of slot 20");
+  check_equal(unsigned'(tb_mem_read32(cell_address(geometry, 11, replay_cut_samples[channel]))), 0,
               "fixed input: first padded cell of slot 11");
   reg_read(channel_reg(channel, "SHORT"), value);
   check_equal(value, 2, "fixed input: SHORT");
