@@ -303,9 +303,7 @@ reached P0 + N_p - 1 of the job's segment.
 Changing a channel's ring geometry (``CHn_CFG``, ring and status bases) is
 accepted only while ``CHn_CTRL.ENABLE`` is 0 and no job of that channel is
 queued or active. Otherwise the write is ignored and ``IRQ_STATUS.CFG_REJECT``
-is set. A pulse that the channel is still finishing keeps the geometry under
-which its header was taken, and a new geometry applies from the first pulse
-after the next enable. A job whose N_r differs from its channel's ``LOG2_NR``
+is set. A job whose N_r differs from its channel's ``LOG2_NR``
 is rejected.
 
 A pulse that the channel is still finishing keeps the geometry under which
