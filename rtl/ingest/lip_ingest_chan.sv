@@ -37,23 +37,13 @@ module lip_ingest_chan
   item_t item;
   ring_geometry_t item_geometry;
 
-  // Configuration and release point, registered before they fan out. The
-  // ring geometry is taken only while ENABLE is 1, so headers still in the
-  // skid after a disable keep the geometry they came in under.
+  // Configuration and release point, registered before they fan out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_q <= '0;
       release_q <= '0;
     end else begin
-      cfg_q.enable <= cfg.enable;
-      cfg_q.gap_limit <= cfg.gap_limit;
-      cfg_q.dup_window <= cfg.dup_window;
-      if (cfg_q.enable) begin
-        cfg_q.log2_nr <= cfg.log2_nr;
-        cfg_q.log2_slots <= cfg.log2_slots;
-        cfg_q.ring_base <= cfg.ring_base;
-        cfg_q.status_base <= cfg.status_base;
-      end
+      cfg_q <= cfg;
       release_q <= release_pt;
     end
   end

@@ -10,14 +10,14 @@ module lip_ingest_hdr
     input logic clk,
     input logic rst_n,
 
-    input logic                      enable,
-    input log2n_t                    log2_nr,
-    input logic   [SLOT_INDEX_W-1:0] slot_mask,
-    input area_base_t                ring_base,
-    input area_base_t                status_base,
-    input logic   [            31:0] gap_limit,
-    input logic   [            31:0] dup_window,
-    input logic   [            31:0] release_pt,
+    input logic                          enable,
+    input log2n_t                        log2_nr,
+    input logic       [SLOT_INDEX_W-1:0] slot_mask,
+    input area_base_t                    ring_base,
+    input area_base_t                    status_base,
+    input logic       [            31:0] gap_limit,
+    input logic       [            31:0] dup_window,
+    input logic       [            31:0] release_pt,
 
     input  logic        tvalid,
     output logic        tready,
@@ -38,6 +38,7 @@ module lip_ingest_hdr
   } frame_state_t;
 
   typedef struct packed {
+    ring_geometry_t geometry;
     logic cut;
     logic enabled;
     logic last;
@@ -83,8 +84,16 @@ module lip_ingest_hdr
     else if (tvalid && tready) fall_pending <= 1'b0;
   end
 
-  // Input skid
-  assign skid_in = '{cut: fall_pending || !enable, enabled: enable, last: tlast, data: tdata};
+  // Input skid. Each beat takes the ring geometry of its own acceptance cycle,
+  // because a header can wait in the skid through a disable, a geometry
+  // write and the next enable while the pipeline is stalled.
+  assign skid_in = '{
+          geometry: '{log2_nr, slot_mask, ring_base, status_base},
+          cut: fall_pending || !enable,
+          enabled: enable,
+          last: tlast,
+          data: tdata
+      };
 
   lip_skid #(
       .WIDTH($bits(beat_in_t))
@@ -173,12 +182,14 @@ module lip_ingest_hdr
       stage1_ahead <= beat.data - expect_count;
       stage1_behind <= expect_count - beat.data;
       stage1_room <= beat.data - release_pt;
-      stage1_slot_offset <= slot_offset(beat.data[SLOT_INDEX_W-1:0], slot_mask, log2_nr);
-      stage1_status_offset <= status_offset(beat.data[SLOT_INDEX_W-1:0], slot_mask);
+      stage1_slot_offset <= slot_offset(
+          beat.data[SLOT_INDEX_W-1:0], beat.geometry.slot_mask, beat.geometry.log2_nr
+      );
+      stage1_status_offset <= status_offset(beat.data[SLOT_INDEX_W-1:0], beat.geometry.slot_mask);
     end
     // Headers of two enable periods always have a cut between them, so one
     // register serves the header in stage 1 and the one waiting at the output
-    if (load_header) header_geometry <= '{log2_nr, slot_mask, ring_base, status_base};
+    if (load_header) header_geometry <= beat.geometry;
   end
 
   // Stage 2 classification
@@ -219,8 +230,9 @@ module lip_ingest_hdr
       item.expect_count <= stage1_expect;
       item.gap <= stage1_ahead;
       item.slot_addr <= area_start(header_geometry.ring_base) + AXI_ADDR_W'(stage1_slot_offset);
-      item.status_addr <= area_start(header_geometry.status_base)
-          + AXI_ADDR_W'(stage1_status_offset);
+      item.status_addr <= area_start(
+          header_geometry.status_base
+      ) + AXI_ADDR_W'(stage1_status_offset);
     end
   end
 
