@@ -59,3 +59,11 @@ endmodule
 bind lip_top lip_gls_seq_probe u_seq ();
 bind lip_top lip_gls_ingest_probe u_ingest ();
 bind lip_top lip_gls_axi_probe u_axi ();
+
+// lip_out stays at RTL on gates, but without its checkers. The netlist writer
+// names its modules by instance, so the probe is bound by that name.
+module lip_gls_out_power_chk_probe;
+  int unsigned sample_at_flush = '1;
+endmodule
+
+bind \lip_out_power_range$lip_top.u_out.u_power.u_range  lip_gls_out_power_chk_probe u_power_chk ();
