@@ -78,7 +78,10 @@ if [ "${SYNTH_TIMING:-1}" = units ]; then
 fi
 
 # Every netlist must come from this elaboration before anything is linked
-[ "${SYNTH_TIMING:-1}" = 1 ] || exit 0
+case ${SYNTH_TIMING:-1} in
+  1 | hold) ;;
+  *) exit 0 ;;
+esac
 stale=0
 for unit in $(cat "$dir/units.txt"); do
   if cmp -s "$dir/unit_$unit.key" "$dir/unit_$unit.v.key" && [ -f "$dir/unit_$unit.v" ]; then
@@ -90,6 +93,44 @@ for unit in $(cat "$dir/units.txt"); do
 done
 [ $stale -eq 0 ] || exit 1
 
+# Hold timing of the linked block at the fast corner. The report passes only
+# if every line of it is read, it counts at least one endpoint and no slack
+# is negative.
+hold() {
+  measure sta_hold timeout 2h sta -no_init -no_splash -exit syn/synth/sta_hold.tcl > "$dir/sta_hold.log" 2>&1
+  local status=$?
+  grep "^synth" "$dir/sta_hold.log" | tee -a "$dir/$1"
+  [ $status -eq 0 ] || { echo "synth $SYNTH_BUILD: hold timing failed, see $dir/sta_hold.log"; return 1; }
+  awk -v number='-?[0-9]+[.][0-9]' -v name='[^ ]+' '
+    function fail(text) { print "synth lip_top: hold " text; failed = 1 }
+    $0 ~ "^synth lip_top: hold into " name " " name " worst slack " number " ps, earliest arrival " number \
+          " ps, [0-9]+ inputs, from [a-z0-9_,]+$" {
+      if ($9 < 0) fail("negative slack into " $5 " " $6)
+      groups++
+      next
+    }
+    $0 ~ "^synth lip_top: hold earliest arrival at a unit input " number " ps [(]" name "[)], [0-9]+ of [0-9]+ inputs before 40 ps$" { next }
+    $0 ~ "^synth lip_top: hold inputs [0-9]+ from units, [0-9]+ of them reach no hold check, [0-9]+ from block ports or constants only, [0-9]+ unused$" { next }
+    $0 ~ "^synth lip_top: hold worst slack " number " ps at " name " over [0-9]+ boundary endpoints$" {
+      summaries++
+      if ($6 < 0) fail("negative worst slack")
+      if ($11 + 0 == 0) fail("no boundary endpoint")
+      next
+    }
+    { fail("report line not read: " $0) }
+    END {
+      if (summaries != 1 || groups == 0) fail("summary or unit inputs missing")
+      exit failed
+    }' "$dir/sta_hold.log" || { echo "synth $SYNTH_BUILD: hold check failed, see $dir/sta_hold.log"; return 1; }
+}
+
+if [ "${SYNTH_TIMING:-1}" = hold ]; then
+  cp "$dir/netlists.txt" "$dir/hold_summary.txt"
+  hold hold_summary.txt || exit 1
+  echo "synth $SYNTH_BUILD: took $(( $(date +%s) - start )) s in all" | tee -a "$dir/hold_summary.txt"
+  exit 0
+fi
+
 cp "$dir/netlists.txt" "$dir/summary.txt"
 for unit in $(cat "$dir/units.txt"); do
   SYNTH_UNIT=$unit measure sta_$unit timeout 1h sta -no_init -exit syn/synth/sta_unit.tcl > "$dir/sta_$unit.log" 2>&1
@@ -97,6 +138,8 @@ for unit in $(cat "$dir/units.txt"); do
 done
 measure sta_top timeout 2h sta -no_init -exit syn/synth/sta_top.tcl > "$dir/sta_top.log" 2>&1
 grep "^synth" "$dir/sta_top.log" | tee -a "$dir/summary.txt"
+hold summary.txt
+hold_status=$?
 echo "synth $SYNTH_BUILD: took $(( $(date +%s) - start )) s in all" | tee -a "$dir/summary.txt"
 
 # Every unit and the block must have reported
@@ -108,3 +151,4 @@ for item in cells macros "worst setup slack" into; do
   grep -q "^synth lip_top: $item" "$dir/summary.txt" \
     || { echo "synth $SYNTH_BUILD: no $item in the block report, see $dir/sta_top.log"; exit 1; }
 done
+[ $hold_status -eq 0 ] || exit 1
