@@ -259,6 +259,111 @@ first, and the first full-size run found ``lip_out`` at -199.9 ps, where one
 power sum register drove the whole partial-product array of the scale
 multiplier and now has a register stage of its own.
 
+Hold at unit boundaries
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit is laid out alone, and its hold check assumes that an input
+changes no earlier than the 40 ps minimum input delay of
+``constraint.sdc`` plus the modelled ``BUFx2`` driver, 53.4 ps at BC on
+the inputs of ``lip_seq`` and ``lip_ct`` that feed their RAM macros. The
+sending unit only keeps its outputs stable for 0 ps, so the two sides of a
+boundary are not checked against each other by the layouts. ``make synth``
+therefore times the linked block once more for hold at the fast corner,
+after the setup check and in an OpenSTA process of its own
+(``syn/synth/sta_hold.tcl``). It reads the FF libraries that the layouts
+use at BC, the macro Liberty files (one corner, flat 50 ps hold) and the
+same unit netlists.
+
+The check makes the assumptions of the unit constraints. The clock is
+ideal, so every flip-flop and macro is clocked at the same time, and there
+is no wire load. The uncertainty is that of ``constraint.sdc``, which has
+none for hold, as in the layout sign-off. The netlists come from synthesis
+and have no hold buffers. Paths from the block's input ports and to its
+output ports are left out, because those ports face the SoC.
+
+Every input of every unit is followed to the cell pins that it drives
+inside the unit. OpenSTA's hold slack at those pins is the worst slack of
+any path through the input, whichever unit launched it, including paths
+through ``lip_route`` and through the top level's own logic. The report
+has one line per receiving unit and interface with its worst slack, its
+earliest arrival and the units that drive it, then the earliest arrival at
+any unit input and a summary with the number of endpoints behind the unit
+inputs. The worst path is written to ``lip_top.hold``. The step fails on a
+negative slack, a missing library or netlist, a report line it cannot
+read, or no endpoint at all. With a 5 ps hold uncertainty added to the
+constraints it fails on the RD netlists below, at -3.9 ps.
+
+``make synth-hold-rd`` or ``make synth-hold-cs`` runs only this check, and
+first synthesizes again the units whose elaboration has changed (see the
+keys above).
+
+The figures below are from ``make synth SYNTH_JOBS=2`` on the RTL of
+``6ece66f``. The RD run reused the unit netlists of a run just before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result at BC
+     - RD
+     - CS
+   * - worst hold slack at a unit input (ps)
+     - +1.1
+     - +1.1
+   * - endpoints behind the unit inputs
+     - 52,119
+     - 26,759
+   * - unit inputs driven from another unit
+     - 7,210
+     - 7,463
+   * - earliest arrival at a unit input (ps)
+     - 43.5
+     - 43.5
+   * - inputs arriving before 40 ps
+     - 0
+     - 0
+   * - wall time and peak memory of the check
+     - 145 s, 4.73 GB
+     - 130 s, 4.23 GB
+
+Every boundary meets hold, but three have almost no margin, the same in
+both builds. In each a ``DFFHQx4`` of the sending unit drives the write
+data of a ``fakeregfile_128x64`` in the receiving unit with no logic
+between, and reaches it after 51 to 52 ps against the macro's 50 ps hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Into
+     - From
+     - Path
+     - Hold slack (ps)
+   * - ``lip_seq`` ``job``
+     - ``lip_csr``
+     - ``job.copy_data`` to the slot RAM
+     - +1.1
+   * - ``lip_ct`` ``rd``
+     - ``lip_axi``
+     - ``u_resp.r_data`` to the return buffer
+     - +1.4
+   * - ``lip_axi`` ``rd_ct``
+     - ``lip_ct``
+     - ``rd.ar_addr`` to the read address store
+     - +2.3
+
+Every other interface has at least 27.8 ps (``wr_dce`` into ``lip_axi``
+in the RD build). The earliest arrival at any unit input is 43.5 ps (``evt``
+into ``lip_seq``), so the 40 ps of the constraint is never undercut, but
+many inputs change before the modelled driver would let them. On the three
+paths above the data arrives 2.0 to 2.7 ps earlier than in the receiving
+unit timed alone at BC, where the same pins see 53.4 ps (``lip_seq`` and
+``lip_ct``) and 55.0 ps (``lip_axi``). In layout the macro clock pins are
+reached later than the flops (see "Hold repair in ``ct``"), and this
+ideal-clock check does not cover that skew.
+
+The whole ``make synth-cs`` took 1,166 s, with its largest step the setup
+check of the linked block at 4.93 GB. For the RD build the unit synthesis
+took 721 s and the timing 777 s, with the setup check at 5.51 GB.
+
 Unit layout
 -----------
 
