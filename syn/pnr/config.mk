@@ -10,6 +10,7 @@ PNR_WRAP_ct_cs = ct
 PNR_WRAP_dce_cs = dce
 PNR_WRAP_seq_cs = seq
 PNR_WRAP_csr_cs = csr
+PNR_WRAP_route_cs = route
 PNR_WRAP_phgen_cs_tiles_high = phgen_cs_tiles
 PNR_WRAPPER := $(or $(PNR_WRAP_$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NAME = lip_$(PNR_WRAPPER)_pnr
@@ -40,7 +41,7 @@ PNR_LOG2_N_seq_cs = 14
 PNR_LOG2_N ?= $(or $(PNR_LOG2_N_$(PNR_UNIT)),10)
 
 # Parts without a size parameter
-PNR_UNSIZED = axi route rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo phgen_cs_seed \
+PNR_UNSIZED = axi route route_cs rcmc_lane rcmc_mul rcmc_sum phgen_geo phgen_cs_geo phgen_cs_seed \
 	phgen_cs_tiles phgen_cs_tiles_high phgen_cs_reduce spmul_lane spmul_rd_lane out_power_lane \
 	phgen_sincos phgen_cs_lane out_pack out_wr
 
@@ -54,6 +55,7 @@ PNR_PARAMS_ct_cs = BUILD 1
 PNR_PARAMS_dce_cs = BUILD 1
 PNR_PARAMS_seq_cs = BUILD 1
 PNR_PARAMS_csr_cs = BUILD 1
+PNR_PARAMS_route_cs = BUILD 1
 
 # The tile products of the CS wide multiplier, slices 0 to 2 and 3 to 9 of
 # its operand b, as lip_phgen_cs_mul splits them
@@ -106,6 +108,7 @@ PNR_UTIL_axi = 35
 # lip_route has about 3,400 ports for 1,400 cells, so its die is sized by
 # the pin perimeter, not by the cells
 PNR_UTIL_route = 2
+PNR_UTIL_route_cs = 2
 # The carry-save reduction of the CS wide multiply takes 3,151 pins for
 # 10,600 cells, which need a 303 um perimeter against 263 um at 45 %
 PNR_UTIL_phgen_cs_reduce = 30
