@@ -12,6 +12,7 @@ module tb_digitizer (
   ingest_model model = new();
   int stall_pct = 20;
   longint beats_taken;
+  longint headers_taken;
 
   // The channel registers its configuration, so a beat taken in a cycle sees
   // ENABLE as it was set one cycle before, and as 0 in the cycle after reset
@@ -72,7 +73,10 @@ module tb_digitizer (
     request_t request;
     forever begin
       requests.get(request);
-      if (request.header) send_beat(request.count, request.last && request.samples == 0);
+      if (request.header) begin
+        send_beat(request.count, request.last && request.samples == 0);
+        headers_taken++;
+      end
       for (int i = 0; i < request.samples; i++) begin
         send_beat($urandom(), request.last && i == request.samples - 1);
       end

@@ -824,6 +824,93 @@ module tb_ingest #(
     if (!CS) cut_in_stall("reset with a cut pending", '{4, 303}, 1, '{2}, 1'b0, 1'b1, 0);
   endtask
 
+  // Header loads into stage 1 of channel 1, to tell a header taken from the
+  // input from one that has left the skid
+  longint header_loads1;
+  always @(posedge clk) if (u_dut.u_chan1.u_hdr.load_header) header_loads1++;
+
+  // Channel 1 sends pulses of the given lengths back to back from lane 0 of a
+  // group, and its input stalls with waiting headers taken but not yet
+  // loaded. ENABLE falls, the new geometry is written and ENABLE rises again,
+  // all inside the stall. The pulses taken before the fall keep the old
+  // geometry, so the last of them is cut in its slot of the old ring and
+  // status area, and the pulses after the enable take the new one.
+  task automatic geometry_in_stall(input string what, input int lengths[$], input int before_stall,
+                                   input int waiting, input bit hold_w, input int log2_nr,
+                                   input int log2_slots, input addr_t ring_base,
+                                   input addr_t status_base);
+    ingest_model model = u_dig1.model;
+    ingest_model old;
+    bit [31:0] c = {model.expect_count[31:2], 2'b00} + 32'd4;
+    longint start = u_dig1.beats_taken;
+    longint headers_start = u_dig1.headers_taken;
+    longint loads_start = header_loads1;
+    set_release(1, c);
+    u_dig1.stall_pct = 0;
+    if (hold_w) begin
+      u_mem1.aw_ready_pct = 0;
+      u_mem1.w_ready_pct  = 0;
+    end
+    fork
+      foreach (lengths[i]) send(1, c + 32'(i), lengths[i]);
+      begin
+        bit found;
+        longint window_start;
+        longint loads;
+        wait_stall(start + longint'(lengths[0] + 1 + before_stall), found);
+        check(found, $sformatf("%s: input of channel 1 stalled", what));
+        window_start = u_dig1.beats_taken;
+        loads = header_loads1;
+        $display("%s: stalled after %0d beats, %0d headers taken, %0d loaded", what,
+                 window_start - start, u_dig1.headers_taken - headers_start, loads - loads_start);
+        check(u_dig1.headers_taken - headers_start == loads - loads_start + waiting, $sformatf(
+              "%s: %0d taken headers wait in the input", what, waiting));
+
+        // Disable, new geometry, enable
+        ctl.cfg[1].enable <= 1'b0;
+        repeat (3) @(posedge clk);
+        change_geometry(1, log2_nr, log2_slots, ring_base, status_base, old);
+        repeat (3) @(posedge clk);
+        ctl.cfg[1].enable <= 1'b1;
+        repeat (3) @(posedge clk);
+        check(u_dig1.beats_taken == window_start && header_loads1 == loads, $sformatf(
+              "%s: the header still waited when ENABLE rose", what));
+
+        if (hold_w) begin
+          repeat (200) @(posedge clk);
+          u_mem1.aw_ready_pct = 70;
+          u_mem1.w_ready_pct  = 70;
+        end
+      end
+    join
+    check(header_loads1 > loads_start + longint'(lengths.size() - 1), $sformatf(
+          "%s: the waiting header was loaded after the enable", what));
+    u_dig1.stall_pct = 20;
+    c += 32'(lengths.size());
+    set_release(1, c);
+    for (int k = 0; k < 3; k++) send(1, c++, model.n_r());
+    settle(1, what);
+    finish_geometry(1, old, $sformatf("%s, old ring", what));
+  endtask
+
+  // New geometries of channel 1 meeting taken headers in its stalled input.
+  // The RD channel stalls while it pads the 4-sample pulse. The CS gather does
+  // not, so there the W channel is held and the gather waits on the drain of
+  // the group before.
+  task automatic run_geometry_in_stall();
+    if (CS) begin
+      geometry_in_stall("new geometry while a header and a sample wait", '{4, 13, 303}, 16, 1, 1'b1,
+                        9, 3, 40'hB3_0000_1040, 40'hB3_4000_0080);
+      geometry_in_stall("shorter N_r while a header waits", '{4, 14, 303}, 16, 1, 1'b1, 8, 2,
+                        40'hA5_0000_0840, 40'hA5_1000_0FC0);
+    end else begin
+      geometry_in_stall("new geometry while a header and a sample wait", '{4, 0, 0, 303}, 3, 1,
+                        1'b0, 9, 3, 40'hB3_0000_1040, 40'hB3_4000_0080);
+      geometry_in_stall("shorter N_r while two headers wait", '{4, 0, 0, 0, 303}, 4, 2, 1'b0, 8, 2,
+                        40'hA5_0000_0840, 40'hA5_1000_0FC0);
+    end
+  endtask
+
   initial begin
     ctl.cfg = '0;
     ctl.release_pt = '0;
@@ -907,6 +994,7 @@ module tb_ingest #(
     join
 
     run_enable_cuts();
+    run_geometry_in_stall();
 
     if (CS) begin
       $display("early group writes for pending jobs: %0d and %0d", u_dig0.model.early_writes,
