@@ -78,8 +78,11 @@ Synthesis results
 ~~~~~~~~~~~~~~~~~
 
 Both builds were synthesized and timed whole at full size by one ``make
-synth SYNTH_JOBS=2`` on the release RTL (``b7c61ef``), every unit from
-scratch. The figures are those of ``summary.txt``, each unit alone and then
+synth SYNTH_JOBS=2 SYNTH_REUSE=1`` on ``f0d1359``, whose RTL is that of
+this tree. It synthesized ``lip_ingest`` again and kept the netlists of the
+other units from a run on ``6ece66f``, whose keys were unchanged. Their
+cell counts equal those of a run from scratch on the release RTL
+(``b7c61ef``). The figures are those of ``summary.txt``, each unit alone and then
 the linked block. The units that were cut into modules of their own for layout (the
 multiply lane of ``lip_spmul``, the power path of ``lip_out``, the tap
 multipliers and adder tree of ``lip_rcmc`` and the CS geometry engine of
@@ -120,10 +123,10 @@ registers, so each unit is the same cycle for cycle (see "Unit layout").
      - 31,777
      - +259.6
    * - ``lip_ingest``
-     - 65,306
-     - +993.9
-     - 82,709
-     - +919.9
+     - 67,302
+     - +999.0
+     - 86,666
+     - +834.4
    * - ``lip_spmul``
      - 60,244
      - +1,030.8
@@ -155,9 +158,9 @@ registers, so each unit is the same cycle for cycle (see "Unit layout").
      - 1,378
      - +988.6
    * - whole block, linked
-     - 1,565,984 (511 macros)
+     - 1,567,980 (511 macros)
      - +448.6
-     - 1,403,454 (431 macros)
+     - 1,407,411 (431 macros)
      - +276.1
    * - worst path into a unit from another unit or a port
      - (a port into ``lip_csr``)
@@ -240,11 +243,13 @@ so the false path from ``rst_n`` leaves them with no timed path and
 ``check_setup`` reports. In layout ``rst_n`` is timed, and both outputs are
 constrained there.
 
-Unit synthesis is one Yosys process per unit. The run above shared eight
-cores with three layouts, a gate-level simulation and test builds (a load
-of 10 to 13), so its wall times are long for the work done. Yosys took
-977 s for the RD build and 1,414 s for the CS build, two units at a time,
-and the whole run took 2,414 s and 2,445 s. The longest units were the two
+Unit synthesis is one Yosys process per unit. The run on ``b7c61ef``
+shared eight cores with three layouts, a gate-level simulation and test
+builds (a load of 10 to 13), so its wall times are long for the work done.
+Yosys took 977 s for the RD build and 1,414 s for the CS build, two units
+at a time, and the whole run took 2,414 s and 2,445 s. The run on
+``f0d1359``, with ``lip_ingest`` alone to synthesize, took 1,659 s for both
+builds. The longest units were the two
 FFTs (310 s and 353 s in the RD build, 687 s and 688 s in the CS build,
 about 1.2 GB each), ``lip_phgen`` (278 s and 0.96 GB in the RD build, 670 s
 and 1.56 GB in the CS build), ``lip_rcmc`` (247 s, 1.23 GB) and ``lip_out``
@@ -297,8 +302,8 @@ constraints it fails on the RD netlists below, at -3.9 ps.
 first synthesizes again the units whose elaboration has changed (see the
 keys above).
 
-The figures below are from ``make synth SYNTH_JOBS=2`` on the RTL of
-``6ece66f``. The RD run reused the unit netlists of a run just before it.
+The figures below are from the ``make synth SYNTH_JOBS=2 SYNTH_REUSE=1``
+run on ``f0d1359`` of "Synthesis results".
 
 .. list-table::
    :header-rows: 1
@@ -311,10 +316,10 @@ The figures below are from ``make synth SYNTH_JOBS=2`` on the RTL of
      - +1.1
    * - endpoints behind the unit inputs
      - 52,119
-     - 26,759
+     - 26,753
    * - unit inputs driven from another unit
      - 7,210
-     - 7,463
+     - 7,457
    * - earliest arrival at a unit input (ps)
      - 43.5
      - 43.5
@@ -322,8 +327,8 @@ The figures below are from ``make synth SYNTH_JOBS=2`` on the RTL of
      - 0
      - 0
    * - wall time and peak memory of the check
-     - 145 s, 4.73 GB
-     - 130 s, 4.23 GB
+     - 158 s, 4.74 GB
+     - 150 s, 4.24 GB
 
 Every boundary meets hold, but three have almost no margin, the same in
 both builds. In each a ``DFFHQx4`` of the sending unit drives the write
@@ -360,9 +365,8 @@ unit timed alone at BC, where the same pins see 53.4 ps (``lip_seq`` and
 reached later than the flops (see "Hold repair in ``ct``"), and this
 ideal-clock check does not cover that skew.
 
-The whole ``make synth-cs`` took 1,166 s, with its largest step the setup
-check of the linked block at 4.93 GB. For the RD build the unit synthesis
-took 721 s and the timing 777 s, with the setup check at 5.51 GB.
+The setup check of the linked RD block stays the largest step of the run,
+at 5.51 GB.
 
 Unit layout
 -----------

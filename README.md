@@ -420,8 +420,10 @@ layout is named):
 
 Whole block at full size (`LOG2_N = 14`), each unit synthesized alone and
 timed alone with its ports budgeted by `syn/pnr/constraint.sdc`, then linked
-and timed whole. Both builds are from one `make synth SYNTH_JOBS=2` on the
-release RTL (commit `b7c61ef`), every unit synthesized from scratch:
+and timed whole. Both builds are from one `make synth SYNTH_JOBS=2
+SYNTH_REUSE=1` on commit `f0d1359`, whose RTL is that of this tree. It
+synthesized `lip_ingest` again and kept every other unit's netlist from a
+run on commit `6ece66f`, because their elaboration keys were unchanged:
 
 | Unit | RD cells | RD worst setup slack | CS cells | CS worst setup slack |
 | --- | --- | --- | --- | --- |
@@ -430,14 +432,14 @@ release RTL (commit `b7c61ef`), every unit synthesized from scratch:
 | `lip_rcmc` | 371,475 | +669.1 ps | | |
 | `lip_out` | 110,347 | +478.8 ps | 110,343 | +406.6 ps |
 | `lip_seq` | 31,827 | +242.2 ps | 31,777 | +259.6 ps |
-| `lip_ingest` | 65,306 | +993.9 ps | 82,709 | +919.9 ps |
+| `lip_ingest` | 67,302 | +999.0 ps | 86,666 | +834.4 ps |
 | `lip_spmul` | 60,244 | +1,030.8 ps | 85,830 | +1,102.8 ps |
 | `lip_ct` | 42,395 | +448.6 ps | 45,215 | +785.3 ps |
 | `lip_dce` | 20,356 | +1,079.1 ps | 19,396 | +1,079.1 ps |
 | `lip_csr` | 13,716 | +556.7 ps | 13,283 | +466.3 ps |
 | `lip_axi` | 12,035 | +684.1 ps | 12,065 | +759.5 ps |
 | `lip_route` | 1,381 | +991.2 ps | 1,378 | +988.6 ps |
-| whole block, linked | 1,565,984 cells, 511 macros | +448.6 ps (in `lip_ct`) | 1,403,454 cells, 431 macros | +276.1 ps (in `lip_phgen`) |
+| whole block, linked | 1,567,980 cells, 511 macros | +448.6 ps (in `lip_ct`) | 1,407,411 cells, 431 macros | +276.1 ps (in `lip_phgen`) |
 | worst path into any unit from another unit or a port | | +556.7 ps (a port into `lip_csr`) | | +466.3 ps (a port into `lip_csr`) |
 | worst path between two units | | +1,041.1 ps (`lip_csr` into `lip_seq`) | | +1,070.5 ps (`lip_csr` into `lip_seq`) |
 
@@ -446,8 +448,18 @@ path between units. `lip_seq` has the least slack alone, on paths from its
 staging port, which the constraints give a 900 ps input delay. Linked, that
 port is driven by `lip_csr` and the same paths have over 1 ns to spare.
 `lip_phgen` contains one geometry engine in each build. The run took
-2,414 s (RD) and 2,445 s (CS) on a machine shared with three layouts and
+27.6 minutes for both builds on a machine shared with two layouts and
 test builds (see `doc/physical.rst`).
+
+The same run timed the linked block for hold at the fast corner on every
+path that enters a unit from another unit, with the clock ideal as the
+unit constraints assume (`syn/synth/sta_hold.tcl`, "Hold at unit
+boundaries" in `doc/physical.rst`):
+
+| Build | Worst hold slack at a unit input | Boundary endpoints | Earliest arrival at a unit input |
+| --- | --- | --- | --- |
+| RD | +1.1 ps (`lip_csr` into the slot RAM macro of `lip_seq`) | 52,119 | 43.5 ps |
+| CS | +1.1 ps (the same path) | 26,753 | 43.5 ps |
 
 Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
 ports timed from the clock pin of the unit's first flip-flop, hold repaired
