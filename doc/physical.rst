@@ -780,8 +780,8 @@ netlist is of build 1, not 0`` when the testbench is built for RD.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gls-top-reset`` and ``make gls-top-chain`` ran on the RTL of the
-release. ``make gls-unit-fft`` ran on the tree of ``e1b1079``, whose
+``make gls-top-reset`` and ``make gls-top-chain`` ran on the RTL of this
+tree. ``make gls-unit-fft`` ran on the tree of ``e1b1079``, whose
 ``lip_fft`` is that of the release. The other rows are the last runs of
 their targets, on the tree in the Commit column, and the unit each of them
 tests has not changed since. Times are wall times on a machine shared with
@@ -806,23 +806,21 @@ BAD_CHIRP and the test fails, which is why the gate-level runs use
      - Build
      - Simulation
    * - ``make gls-top-reset``
-     - ``8886a66``
-     - eight units and the top level at gates, five units at RTL, 543,930
+     - ``69f56ea``
+     - eight units and the top level at gates, five units at RTL, 547,976
        cells flattened
      - ``lip_top gls: 294 passed, 0 failed``
-     - synthesis of the eight gate units 119 s with two jobs, split 148 s
-       and 4.35 GB, Icarus 220 s and 3.03 GB, the whole target 511 s
-     - 31 cycles in 22 s, 1.04 GB
+     - synthesis of the gate units again where their keys changed, split
+       92 s and 4.40 GB, Icarus 153 s and 3.06 GB, the whole target 316 s
+     - 31 cycles in 18 s, 1.05 GB
    * - ``make gls-top-chain GLS_JOBS=2``
-     - ``b7c61ef``
-     - eight units and the top level at gates, five units at RTL, 543,930
-       cells flattened
+     - ``3634d08``
+     - the netlist of the row above
      - ``preload: 22 passed, 0 failed``, SQNR 131.71 dB, every pass held
        at its boundary and compared with the model
-     - synthesis of the eight gate units 118 s, split 129 s and 4.36 GB,
-       Verilator 237 s and 3.54 GB, then the C++ 159 s with two jobs of at
-       most 0.97 GB each, the whole target 3,296 s
-     - 601,425 cycles in 2,649 s (227 cycles per second), 44 MB
+     - Verilator 211 s and 3.57 GB, then the C++ 130 s with two jobs of at
+       most 0.94 GB, the whole target 1,369 s
+     - 601,425 cycles in 1,007 s (597 cycles per second), 41 MB
    * - ``make gls-unit-fft``
      - ``e1b1079``
      - ``lip_fft`` at ``LOG2_N = 12``, 260,464 cells (619,883 flattened)
@@ -886,9 +884,9 @@ The other also checks the control outputs 0.1 ns after the start, before the
 first clock edge, and reports 11 of them as X (55 passed, 11 failed). Both
 runs ended with ``$fatal`` and a failed target.
 
-The log of ``make gls-top-chain`` on the release RTL equals that of the RTL
-run above line for line, the pass cycle counts, SQNR, AXI request counts and
-reads in flight included. Only the speed lines differ.
+The ``make gls-top-chain`` run above took the same 601,425 cycles and
+reached the same SQNR as the RTL run of the same test. Its log gives 69,767
+AR and 70,479 AW requests and at most 134 reads in flight.
 
 On the tree of ``e1b1079`` the CS ``lip_phgen`` passed its testbench on
 RTL (``make test-phgen-cs`` prints ``phgen: 1155441 passed, 0 failed``

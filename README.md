@@ -547,9 +547,12 @@ in the RTL. The layouts listed in the first item are not finished on the
 release RTL, so this tree is not yet released.
 
 - Layout. Every unit and part in the layout table has a passing layout
-  under the one `config.mk` and `constraint.sdc`, but the row of
-  `ingest_cs_chan` is from RTL with a deeper ingest burst FIFO, and its run
-  on the release RTL did not finish. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
+  under the one `config.mk` and `constraint.sdc`, each in the build its
+  Build column names. The CS builds of `ct` and `seq` have no layout
+  (`ct_cs` and `seq_cs`). `ct_cs` holds the CS passes of the corner turn,
+  which the RD `ct` leaves out, and needs about 20 GB and three hours
+  alone, more than this machine could give beside the ingest layouts.
+  `seq_cs` differs from `seq` in the job mode it accepts. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
   must be split below 60,000 cells before they can be laid out, and
   `out_wr` (36,354 cells) has had no complete run. The control logic of
   `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` around their parts is not
@@ -562,6 +565,20 @@ release RTL, so this tree is not yet released.
   step alone with macro clusters of at most two within 30 µm (`make
   pnr-cts-trial`) cut the 3,971 to 609, but no layout has run with that
   setting (see "Hold repair in `ct`" in `doc/physical.rst`).
+- Hold at unit ports. A unit layout takes its inputs to change no earlier
+  than 40 ps after the clock plus a `BUFx2` driver, about 53 ps at the fast
+  corner, while it holds its own outputs for 0 ps only, so the layouts do
+  not check the two sides of a unit boundary against one figure. The hold
+  check of the linked block at the fast corner in `make synth` passes in
+  both builds, at +1.1 ps at worst, on the three paths where a flip-flop of
+  one unit drives the write data of a register-file macro in another
+  (`lip_csr` into `lip_seq`, `lip_axi` into `lip_ct`, `lip_ct` into
+  `lip_axi`). That check runs on synthesis netlists with an ideal clock, so
+  it has neither the layouts' clock skew nor their hold buffers. The
+  earliest arrival at any unit input is 43.5 ps, about 10 ps before the
+  receiving layouts' assumption, and the smallest fast-corner hold slack of
+  any unit layout is +12.5 ps (`seq`). No assembled layout has been timed,
+  and making the two budgets equal needs every unit laid out again.
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage`, because it takes the two twiddle tables of 256 x 32 bits for
   memories, and to 65,536 bits for `phgen_sincos` and `phgen_cs_lane`, whose
@@ -571,10 +588,10 @@ release RTL, so this tree is not yet released.
   block synthesized at `LOG2_N = 9` with the five largest datapath units
   (`lip_fft` twice, `lip_rcmc`, `lip_phgen`, `lip_out`) kept at RTL,
   because the whole netlist does not fit in memory in either simulator
-  here. On the release RTL `make gls-top-reset` passes (294 checks, commit
-  `8886a66`) and `make gls-top-chain` passes the `preload` job through every
-  pass at 512 x 512 (22 checks, SQNR 131.71 dB, 601,425 cycles in 2,649 s,
-  commit `b7c61ef`). The five units kept at RTL pass their own unit tests
+  here. On the RTL of this tree `make gls-top-reset` passes (294 checks,
+  commit `69f56ea`) and `make gls-top-chain` passes the `preload` job
+  through every pass at 512 x 512 (22 checks, SQNR 131.71 dB, 601,425
+  cycles in 1,007 s, commit `3634d08`). The five units kept at RTL pass their own unit tests
   on their own netlists, each on a tree whose RTL of that unit is the
   release's (`make gls-unit-fft`, 84 checks at `LOG2_N = 12`, `make
   gls-unit-rcmc`, 278,036 checks, `make gls-unit-phgen`, 249,181 checks,
