@@ -952,19 +952,22 @@ ran on these trees: ``route`` on ``17c725a``; ``phgen_cs_reduce``,
 ``out_power_range``, ``axi``, ``csr`` and ``out_power_lane`` on
 ``269c3b9``; ``dce``, ``fft_stage`` and ``phgen_cs_tiles_high`` on
 ``1c134d0``; ``phgen_geo`` on ``5cbf816``; ``rcmc_sum`` on ``5004ae3``;
-``ingest_chan`` and ``phgen_cs_tiles`` on
+``phgen_cs_tiles`` on
 ``69cdf34`` and ``rcmc_mul`` on ``580f078``; ``ct`` and ``spmul_lane`` on
-``d9a8b29``; ``seq`` and ``phgen_cs_seed`` on the release tree
-(``b7c61ef``); ``out_pack``, ``fft_reorder``,
-``phgen_shift`` and ``rcmc_shift`` on ``8813ab1``; ``spmul_rd_lane`` on
-``e1b1079``; and ``ingest_cs_chan`` on a copy of the RTL with a deeper
-burst descriptor FIFO in the ingest writer. Between each of these trees and
-the release, ``git diff`` of what the flow reads for the row shows only
-checker and bind files (which the flow leaves out), a comment in
-``lip_evt_if``, settings of other parts in ``config.mk`` and modules that
-the row's wrapper does not instantiate, except for ``ingest_cs_chan`` (see
-"Not laid out"). Every
-figure was printed by ``make pnr PNR_UNIT=<unit>``.
+``d9a8b29``; ``seq`` and ``phgen_cs_seed`` on ``b7c61ef``; ``out_pack``,
+``fft_reorder``, ``phgen_shift`` and ``rcmc_shift`` on ``8813ab1``;
+``spmul_rd_lane`` on ``e1b1079``; ``dce_cs`` and ``csr_cs`` on
+``6ece66f``; ``route_cs`` on ``57d5c28``; and ``ingest_chan`` and
+``ingest_cs_chan`` on ``6ab1c46``. Between each of these trees and this
+one, ``git diff`` of what the flow reads for the row shows only checker and
+bind files (which the flow leaves out), a comment in ``lip_evt_if``,
+settings of other parts in ``config.mk``, the ``BUILD`` parameter of the
+``ct`` wrapper (RD by default) and modules that the row's wrapper does not
+instantiate. The Build column names the build whose RTL the row lays out.
+A part without a ``BUILD`` parameter is the same in both builds, and a
+``_cs`` row is the CS build of the unit above it, laid out from the same
+wrapper with ``BUILD = 1``. Every figure was printed by ``make pnr
+PNR_UNIT=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -1563,13 +1566,14 @@ The following have no layout under the current constraints.
 Cell counts are from the flow's own synthesis step
 (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
-* ``ingest_cs_chan`` on the release RTL. Its passing row is from RTL with a
-  deeper burst descriptor FIFO in the ingest writer. It ran again on
-  ``b7c61ef`` beside ``seq``, ``phgen_cs_seed``, ``make synth``, ``make
-  gls-top-chain`` and a two-core ``.ci/run``, with the three detailed
-  routers at about 38 GB against 23 GB of memory and swap files, and was
-  held (SIGSTOP) in its second routing pass so that the other two could
-  finish, so it measured nothing.
+* ``ct_cs`` and ``seq_cs``, the CS builds of ``ct`` and ``seq``. ``ct_cs``
+  contains the CS passes of the corner turn (the transposing mode of the
+  write-combining buffer, the single-beat S1 writes, the S1 conversion and
+  the CS ring walk), which ``ct`` leaves out. It would need about 20 GB
+  and three hours with no other layout beside it, which the machine could
+  not give while the ingest layouts ran. ``seq_cs`` differs from ``seq``
+  only in the job mode that its SUBMIT check accepts, and it was not run
+  for lack of machine time.
 * ``phgen_sincos`` (78,092 cells) and ``phgen_cs_lane`` (94,208 cells) are
   above the 60,000 cells that a layout part may have, so each must be split
   (the sine tables apart from the recurrence and rotation) before it is

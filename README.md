@@ -552,7 +552,8 @@ release RTL, so this tree is not yet released.
   (`ct_cs` and `seq_cs`). `ct_cs` holds the CS passes of the corner turn,
   which the RD `ct` leaves out, and needs about 20 GB and three hours
   alone, more than this machine could give beside the ingest layouts.
-  `seq_cs` differs from `seq` in the job mode it accepts. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
+  `seq_cs` differs from `seq` only in the job mode that its SUBMIT check
+  accepts, and it was not run for lack of machine time. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
   must be split below 60,000 cells before they can be laid out, and
   `out_wr` (36,354 cells) has had no complete run. The control logic of
   `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` around their parts is not
