@@ -374,7 +374,7 @@ The CS build (``BUILD = 1``) runs its own list in the same testbench, which
 
 ``make test-ct`` prints the rate of every throughput case. The figures below
 were printed on the RTL of commit ``c71fa66``, whose ``rtl/ct`` and
-``dv/unit/ct`` are those of the release.
+``dv/unit/ct`` are those of this tree.
 
 .. list-table:: Measured rates (N_r = N_p = 256, N_c = 32)
    :header-rows: 1

@@ -91,11 +91,10 @@ A channel whose ``CHn_CTRL.ENABLE`` is 0 accepts and discards every beat once
 it has finished the pulses it holds, so ``tready`` can stay low for a while
 after ENABLE falls. On enable it discards through the next ``tlast`` as after
 reset. The fall of ENABLE cuts the pulse that is open, however long the
-channel's input is stalled, so that pulse ends with the samples accepted before
-the fall applies. A cut pulse gets the flags and counts of a pulse whose
-``tlast`` came with its last accepted sample, so below N_r samples it is PADDED
-and counted in ``SHORT``, at exactly N_r it has no flag, and beyond N_r it is
-TRUNCATED and counted in ``LONG``. A write of ``CHn_CTRL.ENABLE`` applies to
+channel's input is stalled, and that pulse ends with the samples accepted
+before the fall applies. A cut pulse is flagged and counted as if ``tlast`` had
+come with its last accepted sample (PADDED and ``SHORT`` below N_r samples). A
+write of ``CHn_CTRL.ENABLE`` applies to
 the beats the channel accepts from the second cycle after the write's access
 phase. A beat accepted in the cycle right after the access phase is still
 handled with the old setting, so a header there is taken (or discarded) before
@@ -196,6 +195,22 @@ be checked against the old value. Firmware that must order a release against a
 pulse reads ``CHn_RELEASE`` back first, because a read that returns the new
 value means the check uses it too.
 
+Ingest reports to the sequencer the last count it has finished (written with
+its status word, or dropped). A job's raw pass starts only when that count has
+reached P0 + N_p - 1 of the job's segment.
+
+Changing a channel's ring geometry (``CHn_CFG``, ring and status bases) is
+accepted only while ``CHn_CTRL.ENABLE`` is 0 and no job of that channel is
+queued or active. Otherwise the write is ignored and ``IRQ_STATUS.CFG_REJECT``
+is set. A job whose N_r differs from its channel's ``LOG2_NR`` is rejected.
+
+A pulse that the channel is still finishing keeps the geometry under which
+its header was taken: its N_r, slot count and bases hold for its samples,
+padding and gap fills, its status word and, in the CS build, its group write.
+A new geometry applies from the first pulse taken after the next enable, so
+firmware may write it as soon as ENABLE is 0 (for example right after the
+disable that cuts a pulse) without waiting for the cut pulse to be written.
+
 CS ring layout
 ^^^^^^^^^^^^^^
 
@@ -295,23 +310,6 @@ write of those two lanes is made early if the job is pending, and lanes 2 and
 3 follow in a second write. Pass S1 reads whole blocks and uses only the lanes
 of its segment, and only the status records of the segment's slots are
 checked.
-
-Ingest reports to the sequencer the last count it has finished (written with
-its status word, or dropped). A job's raw pass starts only when that count has
-reached P0 + N_p - 1 of the job's segment.
-
-Changing a channel's ring geometry (``CHn_CFG``, ring and status bases) is
-accepted only while ``CHn_CTRL.ENABLE`` is 0 and no job of that channel is
-queued or active. Otherwise the write is ignored and ``IRQ_STATUS.CFG_REJECT``
-is set. A job whose N_r differs from its channel's ``LOG2_NR``
-is rejected.
-
-A pulse that the channel is still finishing keeps the geometry under which
-its header was taken: its N_r, slot count and bases hold for its samples,
-padding and gap fills, its status word and, in the CS build, its group write.
-A new geometry applies from the first pulse taken after the next enable, so
-firmware may write it as soon as ENABLE is 0 (for example right after the
-disable that cuts a pulse) without waiting for the cut pulse to be written.
 
 Memory port
 -----------
@@ -753,13 +751,13 @@ An accepted SUBMIT or UPDATE reads REASON 0.
 The checks see the queue as it stands in the request cycle, which is the
 cycle after the access phase of the CMD write. A job that ends in the request
 cycle (its completion record is written in that cycle) has left the queue, so
-its slot is free for the SUBMIT and it counts once, as a record. RECORD_FULL
-therefore compares ``QUEUE_COUNT`` + ``DONE_COUNT`` with 16, and a DONE_POP
-whose write completed before the CMD write has removed its record already.
-Every accepted job thus has room for its record, and firmware may leave up
-to eight records unread with eight jobs queued. Jobs that an ABORT of the same
-write removes still count for its SUBMIT, which acts first, so with eight jobs
-queued or active the SUBMIT is rejected with QUEUE_FULL.
+its slot is free for the SUBMIT and it counts once, as a record. Jobs that an
+ABORT of the same write removes still count for its SUBMIT, which acts first,
+so with eight jobs queued or active the SUBMIT is rejected with QUEUE_FULL.
+RECORD_FULL compares ``QUEUE_COUNT`` + ``DONE_COUNT`` with 16, and a
+DONE_POP whose write completed before the CMD write has removed its record
+already. Every accepted job thus has room for its record, and firmware may
+leave up to eight records unread with eight jobs queued.
 
 An accepted job gets the queue slot number in ``SUBMIT_RESULT.SLOT``. Jobs run
 one at a time in submission order, whatever their channel. A job's raw pass

@@ -81,8 +81,7 @@ Both builds were synthesized and timed whole at full size by one ``make
 synth SYNTH_JOBS=2 SYNTH_REUSE=1`` on ``f0d1359``, whose RTL is that of
 this tree. It synthesized ``lip_ingest`` again and kept the netlists of the
 other units from a run on ``6ece66f``, whose keys were unchanged. Their
-cell counts equal those of a run from scratch on the release RTL
-(``b7c61ef``). The figures are those of ``summary.txt``, each unit alone and then
+cell counts equal those of a run from scratch on ``b7c61ef``. The figures are those of ``summary.txt``, each unit alone and then
 the linked block. The units that were cut into modules of their own for layout (the
 multiply lane of ``lip_spmul``, the power path of ``lip_out``, the tap
 multipliers and adder tree of ``lip_rcmc`` and the CS geometry engine of
@@ -214,12 +213,12 @@ its ports budgeted by ``constraint.sdc``. The engines load the bin and the
 job words into registers of their own in the cycle after ``start`` (see
 "Streams between units" in the design document), so that the arithmetic
 starts at a register and the 900 ps input budget of a port needs no timing
-exception. On the RTL of ``5004ae3``, whose RD engine is that of the
-release and whose CS seed program still had the wide adder that the
-release changed (see "Gate-level results"), ``make synth-phgen-cs`` met
+exception. On the RTL of ``5004ae3``, whose RD engine is that of this
+tree and whose CS seed program has the older wide adder (see "Gate-level
+results"), ``make synth-phgen-cs`` met
 3.0 ns with +151.1 ps (121,348 cells), with its worst path inside the seed
 program from ``f0`` through the 64-bit seed sum into ``seeds.phase3``. On
-the release RTL the CS engine is timed inside the whole ``lip_phgen`` by
+the RTL of this tree the CS engine is timed inside the whole ``lip_phgen`` by
 ``make synth`` (+276.1 ps above), and ``make synth-phgen-cs`` was not run
 again. On ``5004ae3`` ``make synth-phgen`` gives
 +356.1 ps for ``lip_phgen`` at ``LOG2_N`` 10 (223,490 cells) and +1,005.3
@@ -247,22 +246,21 @@ Unit synthesis is one Yosys process per unit. The run on ``b7c61ef``
 shared eight cores with three layouts, a gate-level simulation and test
 builds (a load of 10 to 13), so its wall times are long for the work done.
 Yosys took 977 s for the RD build and 1,414 s for the CS build, two units
-at a time, and the whole run took 2,414 s and 2,445 s. The run on
-``f0d1359``, with ``lip_ingest`` alone to synthesize, took 1,659 s for both
-builds. The longest units were the two
+at a time, and the whole run took 2,414 s and 2,445 s. In that run the
+longest units were the two
 FFTs (310 s and 353 s in the RD build, 687 s and 688 s in the CS build,
 about 1.2 GB each), ``lip_phgen`` (278 s and 0.96 GB in the RD build, 670 s
 and 1.56 GB in the CS build), ``lip_rcmc`` (247 s, 1.23 GB) and ``lip_out``
 (227 s and 243 s). Every other unit took under 100 s and 0.4 GB. Timing
 the linked block is the largest single step, 1,115 s and 5.51 GB for the
 RD build and 837 s and 4.93 GB for the CS build. These figures count when
-choosing ``SYNTH_JOBS`` on a shared machine.
+choosing ``SYNTH_JOBS`` on a shared machine. The run on ``f0d1359``, with
+``lip_ingest`` alone to synthesize, took 1,659 s for both builds.
 
-The CS ``lip_phgen`` once missed 3.0 ns by 69.8 ps at reduced size in the
-shift and subtract of its geometry engines, which now register the shift
-first, and the first full-size run found ``lip_out`` at -199.9 ps, where one
-power sum register drove the whole partial-product array of the scale
-multiplier and now has a register stage of its own.
+Two register stages exist for timing alone. The geometry engines of the CS
+``lip_phgen`` register the shift ahead of the subtract, and in ``lip_out``
+the power sum that feeds the whole partial-product array of the scale
+multiplier is registered once more before it.
 
 Hold at unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -295,8 +293,7 @@ earliest arrival and the units that drive it, then the earliest arrival at
 any unit input and a summary with the number of endpoints behind the unit
 inputs. The worst path is written to ``lip_top.hold``. The step fails on a
 negative slack, a missing library or netlist, a report line it cannot
-read, or no endpoint at all. With a 5 ps hold uncertainty added to the
-constraints it fails on the RD netlists below, at -3.9 ps.
+read, or no endpoint at all.
 
 ``make synth-hold-rd`` or ``make synth-hold-cs`` runs only this check, and
 first synthesizes again the units whose elaboration has changed (see the
@@ -357,16 +354,12 @@ between, and reaches it after 51 to 52 ps against the macro's 50 ps hold.
 
 Every other interface has at least 27.8 ps (``wr_dce`` into ``lip_axi``
 in the RD build). The earliest arrival at any unit input is 43.5 ps (``evt``
-into ``lip_seq``), so the 40 ps of the constraint is never undercut, but
-many inputs change before the modelled driver would let them. On the three
+into ``lip_seq``), above the 40 ps of the constraint. On the three
 paths above the data arrives 2.0 to 2.7 ps earlier than in the receiving
 unit timed alone at BC, where the same pins see 53.4 ps (``lip_seq`` and
 ``lip_ct``) and 55.0 ps (``lip_axi``). In layout the macro clock pins are
 reached later than the flops (see "Hold repair in ``ct``"), and this
 ideal-clock check does not cover that skew.
-
-The setup check of the linked RD block stays the largest step of the run,
-at 5.51 GB.
 
 Unit layout
 -----------
@@ -782,7 +775,7 @@ Gate-level results
 
 ``make gls-top-reset`` and ``make gls-top-chain`` ran on the RTL of this
 tree. ``make gls-unit-fft`` ran on the tree of ``e1b1079``, whose
-``lip_fft`` is that of the release. The other rows are the last runs of
+``lip_fft`` is that of this tree. The other rows are the last runs of
 their targets, on the tree in the Commit column, and the unit each of them
 tests has not changed since. Times are wall times on a machine shared with
 layouts and other builds. Memory figures are peak resident sizes as the
@@ -963,16 +956,17 @@ one, ``git diff`` of what the flow reads for the row shows only checker and
 bind files (which the flow leaves out), a comment in ``lip_evt_if``,
 settings of other parts in ``config.mk``, the ``BUILD`` parameter of the
 ``ct`` wrapper (RD by default) and modules that the row's wrapper does not
-instantiate. The Build column names the build whose RTL the row lays out.
-A part without a ``BUILD`` parameter is the same in both builds, and a
-``_cs`` row is the CS build of the unit above it, laid out from the same
-wrapper with ``BUILD = 1``. Every figure was printed by ``make pnr
+instantiate. The Build column names the build that contains the row's
+RTL, "both" for a part that the two builds share unchanged. A ``_cs`` row
+is the CS build of the unit above it, laid out from the same wrapper with
+``BUILD = 1``. Every figure was printed by ``make pnr
 PNR_UNIT=<unit>``.
 
 .. list-table::
    :header-rows: 1
 
    * - ``PNR_UNIT``
+     - Build
      - ``LOG2_N``
      - Cells
      - Hold buffers
@@ -984,6 +978,7 @@ PNR_UNIT=<unit>``.
      - Peak memory
      - Result
    * - ``route``
+     - RD
      - (none)
      - 4,143
      - 0
@@ -994,7 +989,20 @@ PNR_UNIT=<unit>``.
      - 30 min
      - 4.6 GB
      - passed
+   * - ``route_cs``
+     - CS
+     - (none)
+     - 4,150
+     - 0
+     - 0
+     - +851.0, +997.6
+     - +101.9, +53.2
+     - 0
+     - 14 min
+     - 4.6 GB
+     - passed
    * - ``out_pack``
+     - both
      - (none)
      - 4,293
      - 0
@@ -1006,6 +1014,7 @@ PNR_UNIT=<unit>``.
      - 1.9 GB
      - passed
    * - ``phgen_shift``
+     - RD
      - 10
      - 7,557
      - 0
@@ -1017,6 +1026,7 @@ PNR_UNIT=<unit>``.
      - 2.7 GB
      - passed
    * - ``rcmc_shift``
+     - RD
      - 10
      - 10,752
      - 0
@@ -1028,6 +1038,7 @@ PNR_UNIT=<unit>``.
      - 3.3 GB
      - passed
    * - ``phgen_cs_reduce``
+     - CS
      - (none)
      - 14,863
      - 13
@@ -1039,6 +1050,7 @@ PNR_UNIT=<unit>``.
      - 6.0 GB
      - passed
    * - ``spmul_rd_lane``
+     - RD
      - (none)
      - 37,706
      - 41
@@ -1050,6 +1062,7 @@ PNR_UNIT=<unit>``.
      - 8.9 GB
      - passed
    * - ``out_power_range``
+     - both
      - 10
      - 16,752
      - 58
@@ -1061,6 +1074,7 @@ PNR_UNIT=<unit>``.
      - 6.1 GB
      - passed
    * - ``fft_reorder``
+     - both
      - 10
      - 4,423
      - 223
@@ -1072,6 +1086,7 @@ PNR_UNIT=<unit>``.
      - 2.5 GB
      - passed
    * - ``axi``
+     - both
      - (none)
      - 17,531
      - 522
@@ -1083,6 +1098,7 @@ PNR_UNIT=<unit>``.
      - 6.7 GB
      - passed
    * - ``csr``
+     - RD
      - 14
      - 18,420
      - 0
@@ -1093,7 +1109,20 @@ PNR_UNIT=<unit>``.
      - 112 min
      - 8.0 GB
      - passed
+   * - ``csr_cs``
+     - CS
+     - 14
+     - 18,156
+     - 0
+     - 0
+     - +49.6, +548.5
+     - +78.8, +55.5
+     - 0
+     - 56 min
+     - 8.0 GB
+     - passed
    * - ``out_power_lane``
+     - both
      - (none)
      - 26,479
      - 35
@@ -1105,6 +1134,7 @@ PNR_UNIT=<unit>``.
      - 8.4 GB
      - passed
    * - ``dce``
+     - RD
      - 10
      - 27,970
      - 22
@@ -1115,7 +1145,20 @@ PNR_UNIT=<unit>``.
      - 103 min
      - 8.2 GB
      - passed
+   * - ``dce_cs``
+     - CS
+     - 10
+     - 32,712
+     - 29
+     - 0
+     - +1,186.9, +1,694.1
+     - +46.7, +21.8
+     - 0
+     - 55 min
+     - 9.3 GB
+     - passed
    * - ``phgen_cs_tiles_high``
+     - CS
      - (none)
      - 31,510
      - 0
@@ -1127,6 +1170,7 @@ PNR_UNIT=<unit>``.
      - 7.5 GB
      - passed
    * - ``rcmc_sum``
+     - RD
      - (none)
      - 30,850
      - 0
@@ -1138,6 +1182,7 @@ PNR_UNIT=<unit>``.
      - 7.7 GB
      - passed
    * - ``phgen_geo``
+     - both
      - (none)
      - 33,933
      - 10
@@ -1149,6 +1194,7 @@ PNR_UNIT=<unit>``.
      - 9.0 GB
      - passed
    * - ``phgen_cs_seed``
+     - CS
      - (none)
      - 38,354
      - 0
@@ -1160,6 +1206,7 @@ PNR_UNIT=<unit>``.
      - 11.2 GB
      - passed
    * - ``fft_stage``
+     - both
      - 10
      - 33,907
      - 85
@@ -1171,6 +1218,7 @@ PNR_UNIT=<unit>``.
      - 9.2 GB
      - passed
    * - ``spmul_lane``
+     - CS
      - (none)
      - 35,864
      - 4
@@ -1182,6 +1230,7 @@ PNR_UNIT=<unit>``.
      - 9.5 GB
      - passed
    * - ``phgen_cs_tiles``
+     - CS
      - (none)
      - 35,937
      - 42
@@ -1193,6 +1242,7 @@ PNR_UNIT=<unit>``.
      - 8.6 GB
      - passed
    * - ``seq``
+     - RD
      - 14
      - 35,670
      - 9
@@ -1204,6 +1254,7 @@ PNR_UNIT=<unit>``.
      - 9.2 GB
      - passed
    * - ``rcmc_mul``
+     - RD
      - (none)
      - 36,084
      - 0
@@ -1215,6 +1266,7 @@ PNR_UNIT=<unit>``.
      - 8.3 GB
      - passed
    * - ``ingest_chan``
+     - RD
      - 10
      - 37,825
      - 481
@@ -1226,6 +1278,7 @@ PNR_UNIT=<unit>``.
      - 11.2 GB
      - passed
    * - ``ingest_cs_chan``
+     - CS
      - 10
      - 48,100
      - 220
@@ -1237,6 +1290,7 @@ PNR_UNIT=<unit>``.
      - 15.2 GB
      - passed
    * - ``ct``
+     - RD
      - 10
      - 54,488
      - 3,971
@@ -1359,7 +1413,7 @@ hold by 18.3 ps after routing.
 Hold repair in ``ct``
 ~~~~~~~~~~~~~~~~~~~~~
 
-A second ``make pnr PNR_UNIT=ct`` on the release RTL of ``lip_ct`` and the
+A second ``make pnr PNR_UNIT=ct`` on the RTL of ``lip_ct`` and the
 RAM wrappers (as in ``d9a8b29``) inserted the same 3,971 hold buffers
 in its clock tree step. That repair started from 1,592 endpoints below the
 20 ps margin, the worst at -108.8 ps on a write data pin of the return
@@ -1566,14 +1620,13 @@ The following have no layout under the current constraints.
 Cell counts are from the flow's own synthesis step
 (``make pnr-synth PNR_UNIT=<unit>``) at the layout size.
 
-* ``ct_cs`` and ``seq_cs``, the CS builds of ``ct`` and ``seq``. ``ct_cs``
-  contains the CS passes of the corner turn (the transposing mode of the
+* ``ct_cs`` (47,695 cells) and ``seq_cs`` (35,477 cells), the CS builds of
+  ``ct`` and ``seq``. ``ct_cs`` contains the CS passes of the corner turn (the transposing mode of the
   write-combining buffer, the single-beat S1 writes, the S1 conversion and
-  the CS ring walk), which ``ct`` leaves out. It would need about 20 GB
-  and three hours with no other layout beside it, which the machine could
-  not give while the ingest layouts ran. ``seq_cs`` differs from ``seq``
-  only in the job mode that its SUBMIT check accepts, and it was not run
-  for lack of machine time.
+  the CS ring walk), which ``ct`` leaves out. Going by ``ct`` (19.6 GB,
+  175 minutes), it needs about 20 GB for three hours with no other layout
+  beside it. ``seq_cs`` differs from ``seq`` only in the job mode that its
+  SUBMIT check accepts. Neither has been run.
 * ``phgen_sincos`` (78,092 cells) and ``phgen_cs_lane`` (94,208 cells) are
   above the 60,000 cells that a layout part may have, so each must be split
   (the sine tables apart from the recurrence and rotation) before it is

@@ -478,9 +478,7 @@ rules of the interface specification. A ``CHn_CTRL`` write whose access
 phase is cycle a applies to the beats taken from cycle a + 2. The fall ends
 the open pulse with the samples taken before it, and the rise discards
 through the next ``tlast`` and brings in the ring geometry that the
-registers hold at that point. A pulse therefore stays under the geometry
-its header was taken with, and a new geometry applies from the first pulse
-after the next enable.
+registers hold at that point.
 
 Each phase ends with the channel finished and compared. Every counter is
 compared with the model, and so are the rings and status areas of the old

@@ -186,7 +186,7 @@ build and kept under a digest of the unchanged tree.
 | `make test-top-collect`, `make test-top-cs_collect` | a 1,024 x 1,024 job of each build while both digitizers stream without pause, printing the cycles of each pass, outside `make test` |
 | `make synth`, `make synth-rd`, `make synth-cs` | both builds or one at full size, each unit synthesized alone and in parallel, timed alone and linked with OpenSTA at 3.0 ns, slow corner |
 | `make synth-fft`, `make synth-ctl`, `make synth-phgen`, `make synth-phgen-cs`, `make synth-ctrcmc`, `make synth-ct-cs` | one unit alone at reduced size |
-| `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_mul`, `rcmc_sum`, `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`, `phgen_cs_tiles_high`, `phgen_cs_reduce`, `out_power_lane`, `out_power_range`, `ingest_chan`, `ingest_cs_chan`, `spmul_lane`, `spmul_rd_lane`, `fft_reorder`, `rcmc_shift`, `phgen_sincos`, `phgen_shift`, `phgen_cs_lane`, `out_pack`, `out_wr`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`; prints cells, hold buffers, macros, slack per corner, router violations, wall time and peak memory |
+| `make pnr PNR_UNIT=<unit>` | one unit, or one part of a large unit (`fft_stage`, `rcmc_mul`, `rcmc_sum`, `phgen_geo`, `phgen_cs_seed`, `phgen_cs_tiles`, `phgen_cs_tiles_high`, `phgen_cs_reduce`, `out_power_lane`, `out_power_range`, `ingest_chan`, `ingest_cs_chan`, `spmul_lane`, `spmul_rd_lane`, `fft_reorder`, `rcmc_shift`, `phgen_sincos`, `phgen_shift`, `phgen_cs_lane`, `out_pack`, `out_wr`), or the CS build of a unit (`ct_cs`, `dce_cs`, `seq_cs`, `csr_cs`, `route_cs`), through the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`; prints cells, hold buffers, macros, slack per corner, router violations, wall time and peak memory |
 | `make pnr-elab`, `make pnr-synth PNR_UNIT=<unit>`, `make pnr-ports PNR_UNIT=<unit>` | every layout wrapper elaborated with slang; the flow's synthesis step alone, with its cell count; a finished layout timed again with its ports against its own constraints, a virtual clock 215 ps late and flop clock pins |
 | `make pnr-hold PNR_UNIT=<unit>`, `make pnr-cts-trial PNR_UNIT=<unit> CTS_TRIAL=<name> CTS_TRIAL_ARGS=<options>` | the hold buffers of a layout stage (after clock tree synthesis unless `HOLD_STAGE` says otherwise) grouped by the kind of path they delay, with the clock arrival at flops and macros; the clock tree step and its hold repair again from a layout's placement with other clock tree options, in a work area of its own |
 | `make gls-top-reset`, `make gls-top-chain`, `make gls-unit-<unit>` | the RD block synthesized at `LOG2_N = 9`, started from X in Icarus through reset; the `preload` test on the same netlist; the unit tests of `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` on their own netlists (`fft`, `rcmc`, `phgen`, `out`, and `phgen-cs` for the CS `lip_phgen`), outside CI |
@@ -254,10 +254,10 @@ without those three tests, took 1,948 s beside two layouts.
 
 Three measures keep the suite's cost down. Every generated
 file of the top-level builds is compiled on its own (`--output-groups 0`),
-which takes a third less CPU time than the few concatenated files and ends
-the single-file compile that ran alone for minutes. A planted-bug row
-reuses the compiled groups of the rows before it (`UNIT_REUSE=1`), which
-took a later row of the `lip_seq` build from 43.8 to 18.3 CPU seconds.
+which takes a third less CPU time than a few concatenated files, and no
+single file's compile holds up the build. A planted-bug row reuses the
+compiled groups of the rows before it (`UNIT_REUSE=1`), so a later row of
+the `lip_seq` build takes 18.3 CPU seconds where a fresh build takes 43.8.
 Short tests whose job size is not what they test run the smallest job that
 SUBMIT takes, 256 x 256, on the short-pulse RD scene or the X-band CS scene
 (`test-top-update_start` in the RD build, `test-top-update_pass`, the
@@ -273,8 +273,7 @@ Every figure below was printed by the make target named beside it. The
 rows of `make test` targets are from the `.ci/run` of commit `7e295fa`
 (see "CI time"), whose RTL is that of this tree. The rows of targets
 outside `make test` name their commit, and `test-top-large`,
-`test-top-collect` and `test-top-cs_collect` ran on the release RTL
-(commit `b7c61ef`), apart from the runs with idle digitizers in the two
+`test-top-collect` and `test-top-cs_collect` ran on commit `b7c61ef`, apart from the runs with idle digitizers in the two
 collection rows, which are older. The simulations ran on a machine shared with layouts,
 so the simulation speeds are low.
 
@@ -447,9 +446,7 @@ Every unit of both builds met 3.0 ns alone and linked, and so did every
 path between units. `lip_seq` has the least slack alone, on paths from its
 staging port, which the constraints give a 900 ps input delay. Linked, that
 port is driven by `lip_csr` and the same paths have over 1 ns to spare.
-`lip_phgen` contains one geometry engine in each build. The run took
-27.6 minutes for both builds on a machine shared with two layouts and
-test builds (see `doc/physical.rst`).
+`lip_phgen` contains one geometry engine in each build.
 
 The same run timed the linked block for hold at the fast corner on every
 path that enters a unit from another unit, with the clock ideal as the
@@ -464,37 +461,40 @@ boundaries" in `doc/physical.rst`):
 Unit layouts (`make pnr PNR_UNIT=<unit>`, ASAP7, 3.0 ns, WC and BC corners,
 ports timed from the clock pin of the unit's first flip-flop, hold repaired
 to a 20 ps margin; details, the hold buffers and the units not laid out in
-`doc/physical.rst`):
+`doc/physical.rst`). The Build column names the build that contains the
+row's RTL, "both" for a part that the two builds share unchanged:
 
-| `PNR_UNIT` | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `route` | (none) | 4,143 | 0 | 0 | +880.1, +1,016.9 ps | +100.2, +54.4 ps | 0 | 30 min | 4.6 GB | passed |
-| `out_pack` | (none) | 4,293 | 0 | 0 | +529.5 ps, +856.7 ps | +86.2 ps, +50.0 ps | 0 | 31 min | 1.9 GB | passed |
-| `fft_reorder` | 10 | 4,423 | 223 | 8 | +1,409.0 ps, +1,750.5 ps | +65.4 ps, +15.1 ps | 0 | 60 min | 2.5 GB | passed |
-| `phgen_shift` | 10 | 7,557 | 0 | 0 | +1,306.6 ps, +1,698.2 ps | +83.2 ps, +49.7 ps | 0 | 66 min | 2.7 GB | passed |
-| `rcmc_shift` | 10 | 10,752 | 0 | 0 | +1,019.7 ps, +1,088.4 ps | +83.6 ps, +48.0 ps | 0 | 89 min | 3.3 GB | passed |
-| `phgen_cs_reduce` | (none) | 14,863 | 13 | 0 | +1,276.4, +1,685.8 ps | +60.2, +28.1 ps | 0 | 45 min | 6.0 GB | passed |
-| `out_power_range` | 10 | 16,752 | 58 | 8 | +499.9, +972.2 ps | +22.2, +20.6 ps | 0 | 67 min | 6.1 GB | passed |
-| `axi` | (none) | 17,531 | 522 | 5 | +684.8, +924.4 ps | +61.0, +19.9 ps | 0 | 87 min | 6.7 GB | passed |
-| `csr` | 14 | 18,420 | 0 | 0 | +112.3, +622.5 ps | +82.0, +53.2 ps | 0 | 112 min | 8.0 GB | passed |
-| `out_power_lane` | (none) | 26,479 | 35 | 0 | +603.8, +1,382.0 ps | +48.8, +24.9 ps | 0 | 151 min, 48.5 of them held | 8.4 GB | passed |
-| `dce` | 10 | 27,970 | 22 | 8 | +1,365.5, +1,709.9 ps | +42.9, +12.6 ps | 0 | 103 min | 8.2 GB | passed |
-| `phgen_cs_tiles_high` | (none) | 31,510 | 0 | 0 | +411.6, +1,267.4 ps | +82.0, +52.5 ps | 0 | 82 min | 7.5 GB | passed |
-| `fft_stage` | 10 | 33,907 | 85 | 2 | +431.0, +1,030.7 ps | +59.8, +16.3 ps | 0 | 111 min | 9.2 GB | passed |
-| `rcmc_sum` | (none) | 30,850 | 0 | 0 | +774.3, +1,480.7 ps | +85.4, +50.3 ps | 0 | 78 min | 7.7 GB | passed |
-| `phgen_geo` | (none) | 33,933 | 10 | 0 | +479.7, +1,681.0 ps | +34.5, +30.7 ps | 0 | 73 min | 9.0 GB | passed |
-| `spmul_rd_lane` | (none) | 37,706 | 41 | 0 | +432.3 ps, +1,085.4 ps | +29.6 ps, +22.9 ps | 0 | 202 min | 8.9 GB | passed |
-| `phgen_cs_seed` | (none) | 38,354 | 0 | 0 | +822.6, +1,462.1 ps | +46.3, +36.0 ps | 0 | 219 min | 11.2 GB | passed |
-| `spmul_lane` | (none) | 35,864 | 4 | 0 | +473.5 ps, +1,088.7 ps | +31.3 ps, +17.9 ps | 0 | 62 min | 9.5 GB | passed |
-| `phgen_cs_tiles` | (none) | 35,937 | 42 | 0 | +332.0 ps, +1,223.4 ps | +88.2 ps, +55.1 ps | 0 | 76 min | 8.6 GB | passed |
-| `seq` | 14 | 35,670 | 9 | 2 | +43.8 ps, +1,117.3 ps | +54.8 ps, +12.5 ps | 0 | 206 min | 9.2 GB | passed |
-| `rcmc_mul` | (none) | 36,084 | 0 | 0 | +370.6 ps, +1,268.8 ps | +100.0 ps, +49.5 ps | 0 | 80 min | 8.3 GB | passed |
-| `ingest_chan` | 10 | 37,825 | 481 | 8 | +915.9 ps, +1,519.4 ps | +46.3 ps, +27.7 ps | 0 | 103 min | 11.2 GB | passed |
-| `ingest_cs_chan` | 10 | 48,100 | 220 | 16 | +923.8 ps, +1,522.2 ps | +31.2 ps, +17.7 ps | 0 | 101 min | 15.2 GB | passed |
-| `ct` | 10 | 54,488 | 3,971 | 40 | +818.8 ps, +1,425.6 ps | +51.7 ps, +22.3 ps | 0 | 175 min | 19.6 GB | passed |
+| `PNR_UNIT` | Build | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `route` | RD | (none) | 4,143 | 0 | 0 | +880.1, +1,016.9 ps | +100.2, +54.4 ps | 0 | 30 min | 4.6 GB | passed |
+| `route_cs` | CS | (none) | 4,150 | 0 | 0 | +851.0, +997.6 ps | +101.9, +53.2 ps | 0 | 14 min | 4.6 GB | passed |
+| `out_pack` | both | (none) | 4,293 | 0 | 0 | +529.5 ps, +856.7 ps | +86.2 ps, +50.0 ps | 0 | 31 min | 1.9 GB | passed |
+| `fft_reorder` | both | 10 | 4,423 | 223 | 8 | +1,409.0 ps, +1,750.5 ps | +65.4 ps, +15.1 ps | 0 | 60 min | 2.5 GB | passed |
+| `phgen_shift` | RD | 10 | 7,557 | 0 | 0 | +1,306.6 ps, +1,698.2 ps | +83.2 ps, +49.7 ps | 0 | 66 min | 2.7 GB | passed |
+| `rcmc_shift` | RD | 10 | 10,752 | 0 | 0 | +1,019.7 ps, +1,088.4 ps | +83.6 ps, +48.0 ps | 0 | 89 min | 3.3 GB | passed |
+| `phgen_cs_reduce` | CS | (none) | 14,863 | 13 | 0 | +1,276.4, +1,685.8 ps | +60.2, +28.1 ps | 0 | 45 min | 6.0 GB | passed |
+| `out_power_range` | both | 10 | 16,752 | 58 | 8 | +499.9, +972.2 ps | +22.2, +20.6 ps | 0 | 67 min | 6.1 GB | passed |
+| `axi` | both | (none) | 17,531 | 522 | 5 | +684.8, +924.4 ps | +61.0, +19.9 ps | 0 | 87 min | 6.7 GB | passed |
+| `csr` | RD | 14 | 18,420 | 0 | 0 | +112.3, +622.5 ps | +82.0, +53.2 ps | 0 | 112 min | 8.0 GB | passed |
+| `csr_cs` | CS | 14 | 18,156 | 0 | 0 | +49.6, +548.5 ps | +78.8, +55.5 ps | 0 | 56 min | 8.0 GB | passed |
+| `out_power_lane` | both | (none) | 26,479 | 35 | 0 | +603.8, +1,382.0 ps | +48.8, +24.9 ps | 0 | 151 min, 48.5 of them held | 8.4 GB | passed |
+| `dce` | RD | 10 | 27,970 | 22 | 8 | +1,365.5, +1,709.9 ps | +42.9, +12.6 ps | 0 | 103 min | 8.2 GB | passed |
+| `dce_cs` | CS | 10 | 32,712 | 29 | 0 | +1,186.9, +1,694.1 ps | +46.7, +21.8 ps | 0 | 55 min | 9.3 GB | passed |
+| `phgen_cs_tiles_high` | CS | (none) | 31,510 | 0 | 0 | +411.6, +1,267.4 ps | +82.0, +52.5 ps | 0 | 82 min | 7.5 GB | passed |
+| `fft_stage` | both | 10 | 33,907 | 85 | 2 | +431.0, +1,030.7 ps | +59.8, +16.3 ps | 0 | 111 min | 9.2 GB | passed |
+| `rcmc_sum` | RD | (none) | 30,850 | 0 | 0 | +774.3, +1,480.7 ps | +85.4, +50.3 ps | 0 | 78 min | 7.7 GB | passed |
+| `phgen_geo` | both | (none) | 33,933 | 10 | 0 | +479.7, +1,681.0 ps | +34.5, +30.7 ps | 0 | 73 min | 9.0 GB | passed |
+| `spmul_rd_lane` | RD | (none) | 37,706 | 41 | 0 | +432.3 ps, +1,085.4 ps | +29.6 ps, +22.9 ps | 0 | 202 min | 8.9 GB | passed |
+| `phgen_cs_seed` | CS | (none) | 38,354 | 0 | 0 | +822.6, +1,462.1 ps | +46.3, +36.0 ps | 0 | 219 min | 11.2 GB | passed |
+| `spmul_lane` | CS | (none) | 35,864 | 4 | 0 | +473.5 ps, +1,088.7 ps | +31.3 ps, +17.9 ps | 0 | 62 min | 9.5 GB | passed |
+| `phgen_cs_tiles` | CS | (none) | 35,937 | 42 | 0 | +332.0 ps, +1,223.4 ps | +88.2 ps, +55.1 ps | 0 | 76 min | 8.6 GB | passed |
+| `seq` | RD | 14 | 35,670 | 9 | 2 | +43.8 ps, +1,117.3 ps | +54.8 ps, +12.5 ps | 0 | 206 min | 9.2 GB | passed |
+| `rcmc_mul` | RD | (none) | 36,084 | 0 | 0 | +370.6 ps, +1,268.8 ps | +100.0 ps, +49.5 ps | 0 | 80 min | 8.3 GB | passed |
+| `ingest_chan` | RD | 10 | 37,825 | 481 | 8 | +915.9 ps, +1,519.4 ps | +46.3 ps, +27.7 ps | 0 | 103 min | 11.2 GB | passed |
+| `ingest_cs_chan` | CS | 10 | 48,100 | 220 | 16 | +923.8 ps, +1,522.2 ps | +31.2 ps, +17.7 ps | 0 | 101 min | 15.2 GB | passed |
+| `ct` | RD | 10 | 54,488 | 3,971 | 40 | +818.8 ps, +1,425.6 ps | +51.7 ps, +22.3 ps | 0 | 175 min | 19.6 GB | passed |
 
-Under the earlier virtual-clock port constraints `route`, `csr` and `axi`
-needed 168, 3,204 and 4,133 hold buffers. The 522 left in `axi` all sit on
+The 522 hold buffers of `axi` all sit on
 the pins of its register-file macros, whose clock arrives later than that of
 the flops driving them.
 
@@ -530,9 +530,9 @@ Bounded past a whole pass at the proof size: the corner turn's passes A
 S1 and S2 (at N_r = 4) and S3. Bounded short of a pass or a whole job: S1 at
 N_r = 8 (depth 36) and the `lip_seq` queue order (depth 16). `make
 formal-faults` shows that each proof fails on one planted one-line fault
-(21 rows, all caught in its run on commit `c71fa66`, before the sequencer
-and accumulator harnesses changed; the six memory-port rows added since,
-F22 to F27, were run with F12 and F13 and all caught).
+(27 rows). F01 to F21 were all caught in a run on commit `c71fa66`, whose
+sequencer and accumulator harnesses are older than this tree's, and F22 to
+F27, the memory-port rows, were all caught in a run with F12 and F13.
 
 Coverage (`make coverage`, in CI, `doc/verification.rst`): with the
 exclusion rows of `dv/coverage/exclusions.tsv`, `make COVERAGE=1
@@ -543,17 +543,17 @@ of 1,753 branches and 99 of 99 cover points.
 ## Known issues
 
 None of these is a known data corruption, lost completion record or hang
-in the RTL. The layouts listed in the first item are not finished on the
-release RTL, so this tree is not yet released.
+in the RTL. The parts named in the first item have no layout, so this tree
+is not a release.
 
 - Layout. Every unit and part in the layout table has a passing layout
   under the one `config.mk` and `constraint.sdc`, each in the build its
-  Build column names. The CS builds of `ct` and `seq` have no layout
-  (`ct_cs` and `seq_cs`). `ct_cs` holds the CS passes of the corner turn,
-  which the RD `ct` leaves out, and needs about 20 GB and three hours
-  alone, more than this machine could give beside the ingest layouts.
-  `seq_cs` differs from `seq` only in the job mode that its SUBMIT check
-  accepts, and it was not run for lack of machine time. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
+  Build column names. The CS builds of `ct` and `seq` (`ct_cs`, 47,695
+  cells, and `seq_cs`, 35,477 cells) have not been run. `ct_cs` holds the CS passes of the corner
+  turn, which the RD `ct` leaves out, and going by `ct` (19.6 GB, 175
+  minutes) it needs about 20 GB for three hours with no other layout beside
+  it. `seq_cs` differs from `seq` only in the job mode that its SUBMIT
+  check accepts. `phgen_sincos` (78,092 cells) and `phgen_cs_lane` (94,208 cells)
   must be split below 60,000 cells before they can be laid out, and
   `out_wr` (36,354 cells) has had no complete run. The control logic of
   `lip_fft`, `lip_rcmc`, `lip_phgen` and `lip_out` around their parts is not
@@ -566,20 +566,14 @@ release RTL, so this tree is not yet released.
   step alone with macro clusters of at most two within 30 µm (`make
   pnr-cts-trial`) cut the 3,971 to 609, but no layout has run with that
   setting (see "Hold repair in `ct`" in `doc/physical.rst`).
-- Hold at unit ports. A unit layout takes its inputs to change no earlier
-  than 40 ps after the clock plus a `BUFx2` driver, about 53 ps at the fast
-  corner, while it holds its own outputs for 0 ps only, so the layouts do
-  not check the two sides of a unit boundary against one figure. The hold
-  check of the linked block at the fast corner in `make synth` passes in
-  both builds, at +1.1 ps at worst, on the three paths where a flip-flop of
-  one unit drives the write data of a register-file macro in another
-  (`lip_csr` into `lip_seq`, `lip_axi` into `lip_ct`, `lip_ct` into
-  `lip_axi`). That check runs on synthesis netlists with an ideal clock, so
-  it has neither the layouts' clock skew nor their hold buffers. The
-  earliest arrival at any unit input is 43.5 ps, about 10 ps before the
-  receiving layouts' assumption, and the smallest fast-corner hold slack of
-  any unit layout is +12.5 ps (`seq`). No assembled layout has been timed,
-  and making the two budgets equal needs every unit laid out again.
+- Hold at unit ports. A unit layout assumes that its inputs hold for 40 ps
+  plus a modelled `BUFx2` driver (about 53 ps at the fast corner) and holds
+  its own outputs for 0 ps, so the layouts do not check the two sides of a
+  boundary against one figure. The linked hold check of `make synth` passes
+  at +1.1 ps, but with an ideal clock and without the layouts' hold buffers,
+  and no assembled layout has been timed (see "Hold at unit boundaries" in
+  `doc/physical.rst`). Making the two budgets equal needs every unit laid
+  out again.
 - The flow's memory inference limit is raised to 8,192 bits for `fft` and
   `fft_stage`, because it takes the two twiddle tables of 256 x 32 bits for
   memories, and to 65,536 bits for `phgen_sincos` and `phgen_cs_lane`, whose
@@ -592,9 +586,9 @@ release RTL, so this tree is not yet released.
   here. On the RTL of this tree `make gls-top-reset` passes (294 checks,
   commit `69f56ea`) and `make gls-top-chain` passes the `preload` job
   through every pass at 512 x 512 (22 checks, SQNR 131.71 dB, 601,425
-  cycles in 1,007 s, commit `3634d08`). The five units kept at RTL pass their own unit tests
-  on their own netlists, each on a tree whose RTL of that unit is the
-  release's (`make gls-unit-fft`, 84 checks at `LOG2_N = 12`, `make
+  cycles in 1,007 s, commit `3634d08`). The five units kept at RTL pass
+  their own unit tests on their own netlists, each on a tree whose RTL of
+  that unit is that of this tree (`make gls-unit-fft`, 84 checks at `LOG2_N = 12`, `make
   gls-unit-rcmc`, 278,036 checks, `make gls-unit-phgen`, 249,181 checks,
   `make gls-unit-phgen-cs`, 1,155,441 checks, `make gls-unit-out`, 517
   checks). The Yosys `read_slang` front end sign-extends a part-select of a
@@ -682,7 +676,7 @@ release RTL, so this tree is not yet released.
 - `make test-top-large` (a 16,384 x 512 job after a 1,024 x 512 one) runs
   outside `make test` because it is too long for CI. It passes bit-exact
   at every pass of both jobs (34 checks) and took 3,588 s on the shared
-  machine, on the release RTL (commit `b7c61ef`). Both
+  machine, on commit `b7c61ef`. Both
   size tests change the size along range only, with 512 pulses, because the
   scene's aperture needs N_p of at least 512 and 16,384 x 16,384 would take
   hours.
