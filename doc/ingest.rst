@@ -45,7 +45,12 @@ cycle, because E is not updated yet.
 
 After reset the framing discards beats through the next ``tlast``. When
 ``ENABLE`` falls, a cut marker goes down the pipeline in order with the beats.
-It ends a pulse in progress and makes the next header be taken as is. Beats
+It ends a pulse in progress and makes the next header be taken as is. The
+fall is kept in a flag until its marker is issued, because the slot writer
+can stall stage 1 for the whole time ``ENABLE`` is 0 while it pads a short
+pulse. Each beat also takes the ring geometry of its acceptance cycle into
+the skid buffer, and a header passes it on to every stage behind it, so a
+pulse that is still being finished after a geometry write keeps its own. Beats
 taken while ``ENABLE`` is 0 are dropped at the input, and after ``ENABLE``
 rises the framing discards through the next ``tlast`` again. A
 resynchronization does not discard anything, since its header was a real one.
