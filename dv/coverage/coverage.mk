@@ -58,6 +58,7 @@ $(shell mkdir -p $(BUILD_DIR) && { echo '$(COV_TB_KEY)' | cmp -s - $(COV_TB_STAM
 
 $(COV_TB_BIN): $(TB_DEPS) $(COV_STAMP) $(COV_TB_STAMP)
 	@mkdir -p $(COV_TB_BUILD)
+	@rm -f $@
 	$(VERILATOR) $(COV_TB_VFLAGS) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(COV_TB_BUILD)/obj -o $(COV_TB_BIN) \
 		-Idv/top -f rtl/rd.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 

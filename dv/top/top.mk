@@ -50,8 +50,11 @@ $(TB_LIB): $(TB_C) $(TB_MODEL_C) $(wildcard dv/top/*.h dv/model/*.h sw/*.h)
 # remade whenever the testbench binary changes.
 TB_POINT_LOG := $(TB_BUILD)/point2k.log
 
+# Verilator's own make does not relink when only libtb.a changed, so each
+# binary is removed before its build
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
+	@rm -f $@
 	$(VERILATOR) $(TB_VFLAGS) --timescale 1ns/1ps --top-module tb_top -GBuild=0 -Mdir $(TB_BUILD)/obj -o $(TB_BIN) \
 		-Idv/top -f rtl/rd.f $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
@@ -62,6 +65,7 @@ TB_CS_LIST := $(if $(wildcard rtl/cs.f),rtl/cs.f,rtl/rd.f)
 
 $(TB_CS_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_CS_BUILD)
+	@rm -f $@
 	$(VERILATOR) $(TB_VFLAGS) --timescale 1ns/1ps --top-module tb_top -GBuild=1 -Mdir $(TB_CS_BUILD)/obj -o $(TB_CS_BIN) \
 		-Idv/top -f $(TB_CS_LIST) $(TB_SV) $(TB_LIB) -LDFLAGS -lm
 
