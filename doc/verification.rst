@@ -170,7 +170,7 @@ make target and top-level tests by ``test-top-<name>``.
        ``quiesce_passes``
    * - Reset under traffic and an access in the first cycle after it
      - ``reset``, ``cs_reset``, ``reset_copy``, ``cs_reset_copy``,
-       ``reset_counters``, and the
+       ``reset_counters``, ``cs_reset_counters``, and the
        reset cases of ``test-common``, ``test-csr``,
        ``test-seq``, ``test-ingest``, ``test-ct``, ``test-fft``,
        ``test-rcmc``, ``test-dce`` and ``test-out``
@@ -628,6 +628,14 @@ boundary with STEP set.
        reset; the APB access and the stream beats of the first cycle after
        it; every statistics value of both channels 0 after it; counters,
        rings and status words against the ingest model again afterwards
+   * - ``cs_reset_counters`` (CS)
+     - the same reset, with DUPLICATES, SHORT and LONG of both channels
+       non-zero as well, and an open pulse group on each channel at the
+       reset (lanes 0 and 1 of counts 228 to 231 on channel 0, lane 0 of
+       0x2_0104 to 0x2_0107 on channel 1), whose slots hold earlier pulses
+     - as ``reset_counters``, against the C ingest model, which loses the
+       open groups and clears its counters at the reset, so the slots under
+       the open groups keep their bytes and status records
 
 With the seeds of ``dv/top/top.mk``, each target run alone,
 ``pass_write_error`` passed 68 checks, ``cs_pass_write_error`` 65,
@@ -641,7 +649,8 @@ sample into the power path together with the flush, which drops it. With
 the seeds of ``dv/top/top.mk`` this happened at 4 of the 8 stops of
 ``stop_power`` (two ABORT0 and two read errors) and at 6 of the 8 of
 ``cs_stop_power`` (three ABORT0, two write errors and a read error). The
-two tests passed 297 and 258 checks, and ``reset_counters`` 102.
+two tests passed 297 and 258 checks, ``reset_counters`` 110 and
+``cs_reset_counters`` 161.
 
 ``abort_output``, ``quiesce_passes`` and ``pop_end`` run on the RD build
 only. With the seeds of ``dv/top/top.mk`` they passed 57, 349 and

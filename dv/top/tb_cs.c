@@ -85,6 +85,15 @@ void tb_cs_ingest_reset(int channel_no)
         lip_cs_ingest_reset(&ingest[channel_no]);
 }
 
+/* CHn_GAP_LIMIT and CHn_DUP_WINDOW written again, for example after a reset */
+void tb_cs_ingest_limits(int channel_no, int gap_limit, int dup_window)
+{
+    if (channel_no < 0 || channel_no > 1 || !ingest_ready[channel_no])
+        return;
+    ingest[channel_no].base.gap_limit = (uint32_t)gap_limit;
+    ingest[channel_no].base.dup_window = (uint32_t)dup_window;
+}
+
 /* ENABLE fell after the cut pulse, which was given as a short packet */
 void tb_cs_ingest_disable(int channel_no)
 {

@@ -214,6 +214,11 @@ package tb_pkg;
   import "DPI-C" function longint tb_cs_ingest_compare(input int channel);
   import "DPI-C" function void tb_cs_ingest_reset(input int channel);
   import "DPI-C" function void tb_cs_ingest_disable(input int channel);
+  import "DPI-C" function void tb_cs_ingest_limits(
+    input int channel,
+    input int gap_limit,
+    input int dup_window
+  );
   import "DPI-C" function int tb_cs_ingest_error(
     input int channel,
     input longint low,

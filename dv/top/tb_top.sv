@@ -450,7 +450,7 @@ module tb_top #(
       "quiesce_passes": bench.test_quiesce_passes();
       "pop_end": bench.test_pop_end();
       "stop_power", "cs_stop_power": bench.test_stop_power();
-      "reset_counters": bench.test_reset_counters();
+      "reset_counters", "cs_reset_counters": bench.test_reset_counters();
       "cut_geometry", "cs_cut_geometry": bench.test_cut_geometry();
       "enable_toggle", "cs_enable_toggle": bench.test_enable_toggle();
       default: bench.check(0, $sformatf("unknown test %s", test_name));

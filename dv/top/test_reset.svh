@@ -146,72 +146,222 @@ task stats_cleared(int channel, string what);
   check_equal(stats.power, 0, {prefix, " POWER"});
 endtask
 
-// Both channels of ingest as test-top-ingest configures them
+// Ingest geometry and limits of both channels, as test-top-ingest has them
+int counters_log2_nr[2] = '{8, 9};
+int counters_log2_slots[2] = '{6, 5};
+int counters_gap_limit[2] = '{8, 64};
+int counters_dup_window[2] = '{4, 16};
+
+// Floor that the CS ingest model checks each header against
+logic [31:0] counters_release[2];
+
+// The RD scoreboard starts afresh here. The CS model is set up once at the
+// start of the test and goes through the reset itself, so only its limits
+// are written again.
 task reset_ingest_setup();
-  ingest_fresh(0);
-  ingest_fresh(1);
-  ingest_configure(0, 8, 6, RING0, STATUS0, 8, 4);
-  ingest_configure(1, 9, 5, RING1, STATUS1, 64, 16);
+  for (int channel = 0; channel < 2; channel++) begin
+    if (Build == 0) begin
+      ingest_fresh(channel);
+      ingest_configure(channel, counters_log2_nr[channel], counters_log2_slots[channel],
+                       channel == 0 ? RING0 : RING1, channel == 0 ? STATUS0 : STATUS1,
+                       counters_gap_limit[channel], counters_dup_window[channel]);
+    end else begin
+      channel_setup(channel, counters_log2_nr[channel], counters_log2_slots[channel],
+                    channel == 0 ? RING0 : RING1, channel == 0 ? STATUS0 : STATUS1,
+                    counters_gap_limit[channel], counters_dup_window[channel]);
+      tb_cs_ingest_limits(channel, counters_gap_limit[channel], counters_dup_window[channel]);
+    end
+  end
 endtask
+
+task counters_move_release(int channel, logic [31:0] point);
+  if (Build == 0) begin
+    ingest_release(channel, point);
+  end else begin
+    move_release(channel, point);
+    counters_release[channel] = point;
+  end
+endtask
+
+// A pulse to its port and to the ingest model of the build
+task counters_stream(int channel, tb_pulse pulse);
+  if (Build == 0) stream(channel, pulse);
+  else cs_stream(channel, pulse, counters_release[channel], 0, 0);
+endtask
+
+task counters_range(int channel, logic [31:0] first, int count, int length, int stall_pct = 0);
+  for (int i = 0; i < count; i++)
+    counters_stream(channel, make_pulse(channel, first + i, length, stall_pct));
+endtask
+
+// First packet after an enable. The RD scoreboard discards it as the channel
+// does, and the CS model never sees it.
+task counters_discard(int channel, logic [31:0] count);
+  if (Build == 0) stream(channel, make_pulse(channel, count, 16));
+  else if (channel == 0) digitizer0.send(make_pulse(0, count, 16));
+  else digitizer1.send(make_pulse(1, count, 16));
+endtask
+
+// Error response on the ring writes of one count: its whole slot in the RD
+// ring, and in the CS ring the block beat of cell pair 3 in its group
+task counters_write_error(int channel, logic [31:0] count);
+  longint ring;
+  longint low;
+  int slot;
+  ring = channel == 0 ? RING0 : RING1;
+  slot = int'(count & ((32'd1 << counters_log2_slots[channel]) - 1));
+  if (Build == 0) begin
+    low = ring + longint'(slot) * (4 << counters_log2_nr[channel]);
+    mem.add_error(low, low + (4 << counters_log2_nr[channel]) - 1, 0, 1);
+    ingest_model[channel].error_slot[slot] = 1;
+  end else begin
+    low = ring + (3 * (longint'(1) << (counters_log2_slots[channel] - 2)) + slot / 4) * 32;
+    cs_write_error_at(channel, low, low + 31);
+  end
+endtask
+
+task counters_clear_errors();
+  mem.clear_errors();
+  for (int channel = 0; channel < 2; channel++) begin
+    if (Build == 0) ingest_model[channel].error_slot.delete();
+    else tb_cs_ingest_clear_errors(channel);
+  end
+endtask
+
+task counters_compare(int channel, string what);
+  if (Build == 0) ingest_compare(channel, what);
+  else cs_ingest_check(channel, what);
+endtask
+
+function longint counters_model(int channel, string name);
+  if (Build == 1) return tb_cs_ingest_stat(channel, name);
+  case (name)
+    "gap_events": return ingest_model[channel].gap_events;
+    "resyncs": return ingest_model[channel].resyncs;
+    "overflows": return ingest_model[channel].overflows;
+    "write_errors": return ingest_model[channel].write_errors;
+    default: return -1;
+  endcase
+endfunction
 
 // rst_n low for exactly one cycle while GAP_EVENTS, RESYNCS, OVERFLOWS and
 // WRITE_ERRORS of both channels are non-zero, with a pulse stalled on the
 // channel 0 port and one streaming on channel 1. Every statistics value must
 // read 0 afterwards, and both channels then take traffic again as the ingest
-// model has it.
+// model has it. On the CS build DUPLICATES, SHORT and LONG are non-zero as
+// well, and each channel holds an open group at the reset.
 task test_reset_counters();
   tb_pulse pulse;
-  int slot;
+  string events[$];
+  logic [31:0] value;
   bit ok;
+  bit hit;
 
   set_watchdog(2_000_000);
   memory_timing_default();
   reset_all(8);
+  if (Build == 1)
+    for (int channel = 0; channel < 2; channel++)
+      void'(tb_cs_ingest_init(
+          channel,
+          counters_log2_nr[channel],
+          counters_log2_slots[channel],
+          channel == 0 ? RING0 : RING1,
+          channel == 0 ? STATUS0 : STATUS1,
+          counters_gap_limit[channel],
+          counters_dup_window[channel]
+      ));
   reset_ingest_setup();
-  ingest_release(0, 100);
-  ingest_release(1, 32'h0002_0000);
+  counters_move_release(0, 100);
+  counters_move_release(1, 32'h0002_0000);
   channel_enable(0, 1);
   channel_enable(1, 1);
-  stream(0, make_pulse(0, 99, 16));
-  stream(1, make_pulse(1, 32'h0001_FFFF, 16));
+  counters_discard(0, 99);
+  counters_discard(1, 32'h0001_FFFF);
 
-  // Channel 0: a gap, a write error on the slot of 104, a resynchronization
-  // to 130, then 170, which also lies past the 64 slots above the floor
-  slot = 104 % 64;
-  mem.add_error(RING0 + slot * 1024, RING0 + slot * 1024 + 1023, 0, 1);
-  ingest_model[0].error_slot[slot] = 1;
-  stream_range(0, 100, 2, 256);
-  stream_range(0, 104, 2, 256, 10);
-  stream_range(0, 130, 2, 256);
-  stream(0, make_pulse(0, 170, 256));
+  // Channel 0: a gap, a write error on the ring writes of 104, a
+  // resynchronization to 130, then 170, which also lies past the 64 slots
+  // above the floor. The CS build adds a short and a long pulse in the group
+  // after 131, which the resynchronization to 170 writes early, a duplicate
+  // of 170, and 171 to close the group of the dropped 170.
+  counters_write_error(0, 104);
+  counters_range(0, 100, 2, 256);
+  counters_range(0, 104, 2, 256, 10);
+  counters_range(0, 130, 2, 256);
+  if (Build == 1) begin
+    counters_stream(0, make_pulse(0, 132, 200));
+    counters_stream(0, make_pulse(0, 133, 300));
+  end
+  counters_stream(0, make_pulse(0, 170, 256));
+  if (Build == 1) counters_range(0, 170, 2, 256);
 
-  // Channel 1: the same events with its own gap limit and 32 slots
-  slot = 6;
-  mem.add_error(RING1 + slot * 2048, RING1 + slot * 2048 + 2047, 0, 1);
-  ingest_model[1].error_slot[slot] = 1;
-  stream_range(1, 32'h0002_0000, 2, 512);
-  stream_range(1, 32'h0002_0005, 2, 512, 10);
-  stream_range(1, 32'h0002_0100, 2, 512);
+  // Channel 1: the same events with its own gap limit and 32 slots. In the
+  // CS build the short 0x2_0007 closes the group with the write error, the
+  // long 0x2_0008 is written early, and the dropped counts run on to
+  // 0x2_0103, with a duplicate of 0x2_0101 on the way.
+  counters_write_error(1, 32'h0002_0006);
+  counters_range(1, 32'h0002_0000, 2, 512);
+  counters_range(1, 32'h0002_0005, 2, 512, 10);
+  if (Build == 1) begin
+    counters_stream(1, make_pulse(1, 32'h0002_0007, 300));
+    counters_stream(1, make_pulse(1, 32'h0002_0008, 700));
+  end
+  counters_range(1, 32'h0002_0100, 2, 512);
+  if (Build == 1) counters_range(1, 32'h0002_0101, 3, 512);
 
-  wait_ingest(0, 170, 200_000, ok);
-  wait_ingest(1, 32'h0002_0101, 200_000, ok);
-  mem.clear_errors();
-  ingest_model[0].error_slot.delete();
-  ingest_model[1].error_slot.delete();
+  wait_ingest(0, Build == 0 ? 170 : 171, 200_000, ok);
+  wait_ingest(1, Build == 0 ? 32'h0002_0101 : 32'h0002_0103, 200_000, ok);
+  counters_clear_errors();
+  events.push_back("gap_events");
+  events.push_back("resyncs");
+  events.push_back("overflows");
+  events.push_back("write_errors");
+  if (Build == 1) begin
+    events.push_back("duplicates");
+    events.push_back("short");
+    events.push_back("long");
+  end
   for (int channel = 0; channel < 2; channel++) begin
-    ingest_compare(channel, "before the one-cycle reset");
-    check(ingest_model[channel].gap_events != 0 && ingest_model[channel].resyncs != 0 &&
-            ingest_model[channel].overflows != 0 && ingest_model[channel].write_errors != 0,
-          $sformatf("ch%0d: the model counts every event before the reset", channel));
+    string counts;
+    counters_compare(channel, "before the one-cycle reset");
+    counts = "";
+    foreach (events[i]) begin
+      check(counters_model(channel, events[i]) > 0, $sformatf(
+            "ch%0d: the model counts %s before the reset", channel, events[i]));
+      counts = {counts, $sformatf(" %s %0d", events[i], counters_model(channel, events[i]))};
+    end
+    $display("%s: ch%0d model before the reset:%s", test_name, channel, counts);
   end
 
-  // The reset, with a burst of each channel on its way
-  pulse = make_pulse(0, 171, 256);
-  pulse.stall_at = 60;
-  pulse.stall_cycles = 2000;
-  digitizer0.send(pulse);
-  digitizer1.send(make_pulse(1, 32'h0002_0102, 3000));
-  wait_cycles(300);
+  // The reset, with a burst of each channel on its way. On the CS build the
+  // open groups hold 228 and 229 over the slots of 100 and 101, and 0x2_0104
+  // over that of 0x2_0004. The reset discards them, so those slots keep
+  // their bytes and status records.
+  if (Build == 0) begin
+    pulse = make_pulse(0, 171, 256);
+    pulse.stall_at = 60;
+    pulse.stall_cycles = 2000;
+    digitizer0.send(pulse);
+    digitizer1.send(make_pulse(1, 32'h0002_0102, 3000));
+    wait_cycles(300);
+  end else begin
+    counters_move_release(0, 200);
+    counters_move_release(1, 32'h0002_0100);
+    counters_range(0, 228, 2, 256);
+    pulse = make_pulse(0, 230, 256);
+    pulse.stall_at = 60;
+    pulse.stall_cycles = 2000;
+    digitizer0.send(pulse);
+    counters_stream(1, make_pulse(1, 32'h0002_0104, 512));
+    digitizer1.send(make_pulse(1, 32'h0002_0105, 3000));
+    wait_packet(1, 32'h0002_0105, 200, 20_000, hit);
+    check(hit && digitizer0.stalling && tvalid[1], $sformatf(
+          "channel 0 stalled in 230 and channel 1 streaming 0x2_0105 before the reset (%b %b %b)",
+          hit,
+          digitizer0.stalling,
+          tvalid[1]
+          ));
+  end
   $display("%s: one-cycle reset at cycle %0d", test_name, cycle);
   reset_edges_watch(4);
   reset_all(1);
@@ -220,20 +370,30 @@ task test_reset_counters();
   check_equal(reset_edges, 1, "clock edges with rst_n low");
   stats_cleared(0, "after the one-cycle reset");
   stats_cleared(1, "after the one-cycle reset");
+  for (int channel = 0; channel < 2; channel++) begin
+    reg_read(channel_reg(channel, "RELEASE"), value);
+    check_equal(value, 0, $sformatf("ch%0d RELEASE after the one-cycle reset", channel));
+    if (Build == 1) begin
+      tb_cs_ingest_reset(channel);
+      counters_release[channel] = 0;
+      cs_ingest_check(channel, "rings after the one-cycle reset");
+    end
+  end
 
-  // Traffic again, with a gap on each channel
+  // Traffic again, with a gap on each channel. The CS build needs counts 6
+  // and 7 on channel 1 to close the group of 4 and 5.
   while (!digitizer0.idle() || !digitizer1.idle()) wait_cycles(16);
   reset_ingest_setup();
   channel_enable(0, 1);
   channel_enable(1, 1);
-  stream(0, make_pulse(0, 32'hDEAD_0000, 16));
-  stream(1, make_pulse(1, 32'hDEAD_0000, 16));
-  stream_range(0, 0, 3, 256, 10);
-  stream_range(0, 5, 3, 200);
-  stream_range(1, 0, 2, 512, 10);
-  stream_range(1, 4, 2, 600);
+  counters_discard(0, 32'hDEAD_0000);
+  counters_discard(1, 32'hDEAD_0000);
+  counters_range(0, 0, 3, 256, 10);
+  counters_range(0, 5, 3, 200);
+  counters_range(1, 0, 2, 512, 10);
+  counters_range(1, 4, Build == 0 ? 2 : 4, 600);
   wait_ingest(0, 7, 200_000, ok);
-  wait_ingest(1, 5, 200_000, ok);
-  ingest_compare(0, "after the one-cycle reset");
-  ingest_compare(1, "after the one-cycle reset");
+  wait_ingest(1, Build == 0 ? 5 : 7, 200_000, ok);
+  counters_compare(0, "traffic after the one-cycle reset");
+  counters_compare(1, "traffic after the one-cycle reset");
 endtask

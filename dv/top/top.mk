@@ -225,6 +225,7 @@ $(eval $(call TB_TEST,pop_end,88))
 $(eval $(call TB_TEST,stop_power,93))
 $(eval $(call TB_CS_TEST,cs_stop_power,94))
 $(eval $(call TB_TEST,reset_counters,95))
+$(eval $(call TB_CS_TEST,cs_reset_counters,97))
 
 # Ring geometry written while a cut pulse is finished, and ENABLE written 0
 # and 1 while a channel pads a short pulse

@@ -361,6 +361,7 @@ CS build, top level:
 | `test-top-cs_ingest` | both channels into CS rings with gaps, duplicates, stalls, a short and a long pulse, P0 of 5,942 and an overflow inside a four-pulse block | rings, status words and every counter equal to the model | |
 | `test-top-cs_write_error` | SLVERR on one ring block beat, one status beat and one cell pair over three groups of channel 1, while a 256 x 256 channel 0 CS job runs | channel 1 ring, status words and counters equal to the model (5 write errors, WRERR1 only); channel 0 job bit-exact; the channel 1 job that reads the segment counts the 20 flagged slots | |
 | `test-top-cs_reset` | block and memory reset during S1, then QUIESCE and a block reset during S2 (60 and 33 reads in flight when the pass was reached), each with channel 1 inside a pulse group | APB access and stream beat taken in the first cycle; open group lost and counters cleared as in the model; channel 1 ring exact before and after it resumes; the channel 0 job after each reset bit-exact | |
+| `test-top-cs_reset_counters` | the one-cycle reset of `test-top-reset_counters` on CS rings, with DUPLICATES, SHORT and LONG non-zero as well and an open pulse group on each channel whose slots hold earlier pulses | as in the RD build, against the C ingest model; the slots under the open groups keep their bytes and status records | |
 | `test-top-cs_disable` | channel 1 disabled in four places inside pulse groups (lanes 1 and 3 cut mid-pulse, lane 0 cut after its header, between pulses), then a gap fill and a resynchronization to counts past the ring | ring, status words and counters equal to the model after each step; channel 0 CS job beside it bit-exact | |
 | `test-top-cs_cut_geometry` | pulse 36 (lane 0, N_r 512, 4 slots) cut after 114 samples, ring and status bases moved (status base 0xFF_FC00_0000) two cycles after STATUS shows IDLE; 24 random rounds as in `test-top-cut_geometry` | the cut pulse's group write and status beat at the old bases and slot count; ring and status areas and every W beat equal to the model (1,381 checks) | |
 | `test-top-cs_enable_toggle` | the input of `test-top-enable_toggle` (the CS channel keeps taking beats while it pads, so pulse 11 keeps the samples taken before the fall), and the rounds with the input held by refused AW | every round equal to the model (874 checks) | |
