@@ -498,20 +498,22 @@ needed 168, 3,204 and 4,133 hold buffers. The 522 left in `axi` all sit on
 the pins of its register-file macros, whose clock arrives later than that of
 the flops driving them.
 
-Planted bugs (`make mutants`, deliberate test bugs): the table holds 53 rows
+Planted bugs (`make mutants`, deliberate test bugs): the table holds 55 rows
 drawn over every unit, 30 from the first draw, 10 (M31 to M40) from the new
 files of the CS build and the power output, 8 (M41 to M48) from the lines
 that the CS build added inside older files, 8 (M49 to M56) from the lines
-added after that draw and 4 (M57 to M60) from the lines that the slot RAM
-and record store added to `lip_seq` and `lip_csr` (the later draws by
-`tools/mutants.py since`), less M10, M28, M30, M35, M46, M53 and M54, which
-left the table with their lines (M30 and M54 when the two multiply lanes of
+added after that draw, 4 (M57 to M60) from the lines that the slot RAM
+and record store added to `lip_seq` and `lip_csr` and 2 (M61 and M62) from
+the lines that the geometry carried with each beat added to `lip_ingest`
+(the later draws by `tools/mutants.py since`), less M10, M28, M30, M35,
+M46, M53 and M54, which left the table with their lines (M30 and M54 when the two multiply lanes of
 `lip_spmul` became one module, see `dv/mutants/README.rst`). M15 and M48 are proved equivalent by eqy
 (`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38 are
 waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`.
 Every other row is killed by its test. M57 to M60 were each run alone with
 `make mutant-M57` and so on and killed by `lip_seq_chk` and `lip_csr_chk`
-assertions.
+assertions. M61 and M62 were run alone in the same way and killed by failed
+checks of `test-ingest`.
 
 Formal proofs (`make formal`, details in `doc/formal.rst`): 19 proofs, each
 printed with its kind. Unbounded: the FIFO (flops and RAM) and skid buffer,
