@@ -447,6 +447,9 @@ task stop_power_run(tb_job job, int slot, stop_case_t stop, int slot_bad, string
   check(outside == 0, $sformatf("%s: %0d words outside the rows changed", what, outside));
 endtask
 
+// Stops drawn past the planned ones while a kind has not met a sample
+localparam int StopPowerExtra = 8;
+
 // Power jobs of both formats and several looks on channel 0, each stopped in
 // its output pass by ABORT0 at a random cycle or by an error response on a
 // random row or cell pair. Each segment carries the job that follows the
@@ -454,9 +457,13 @@ endtask
 // since a stop releases the segment. The following job must match the model
 // at every pass and over its whole output area. lip_out_power_chk counts the
 // stops that met a sample on its way into the power path, and at least one
-// ABORT0 and one error response must have.
+// ABORT0 and one error response must have. Whether a stop meets one depends
+// on the seed, so after the planned stops (+stops, 8 by default) we keep
+// drawing stops of the kind still missing, up to StopPowerExtra more, and the
+// test fails if a kind has met no sample by then.
 task test_stop_power();
   stop_case_t stop;
+  stop_case_t previous;
   tb_job base;
   tb_job follow;
   tb_job stopped;
@@ -464,11 +471,14 @@ task test_stop_power();
   logic [31:0] p0;
   real mean_power;
   int stops;
+  int drawn;
+  int index;
   int follow_slot;
   int stopped_slot;
   int slot_bad;
   int met_abort;
   int met_error;
+  bit stopping;
   bit met;
   string what;
 
@@ -480,31 +490,49 @@ task test_stop_power();
   reg_write("CTRL", put("CTRL.STEP", 1));
   met_abort = 0;
   met_error = 0;
+  drawn = 0;
+  index = 0;
+  stopping = 1;
 
+  // A segment that stopped a job is followed by one more
   p0 = 32'h0000_2000;
-  for (int segment = 0; segment <= stops; segment++) begin
+  for (int segment = 0; stopping; segment++) begin
     jobq_model_setup(p0, base);
     mean_power = tb_chain_mean_power();
     check(mean_power > 0.0, $sformatf("mean SLC power %g from the model", mean_power));
 
+    // Planned stops in table order, then only the kinds still missing
+    stopping = segment < stops ||
+        (segment < stops + StopPowerExtra && (met_abort == 0 || met_error == 0));
+    if (stopping) begin
+      stop = stop_case(index);
+      if (segment >= stops) begin
+        while (stop.kind == StopAbort ? met_abort > 0 : met_error > 0) begin
+          index++;
+          stop = stop_case(index);
+        end
+        set_watchdog(longint'(segment + 2) * 1_500_000);
+      end
+      index++;
+    end
+
     // The model is set up last for the job that follows the previous stop
-    if (segment < stops) begin
-      stop = stop_case(segment);
+    if (stopping) begin
       stopped = stop_power_job(base, stop, mean_power, 16'h0D00 + segment, StopPowerOffset);
       tb_chain_fill(stopped.out_base, longint'(stopped.valid_cells()) * stopped.out_stride,
                     OutputFill);
     end
     if (segment > 0) begin
-      follow = stop_power_job(base, stop_case(segment - 1), mean_power, 16'h0E00 + segment, 0);
+      follow = stop_power_job(base, previous, mean_power, 16'h0E00 + segment, 0);
       tb_chain_fill(follow.out_base, longint'(follow.valid_cells()) * follow.out_stride,
                     OutputFill);
       submit_expect(follow, 0, follow_slot);
     end
-    if (segment < stops) submit_expect(stopped, 0, stopped_slot);
+    if (stopping) submit_expect(stopped, 0, stopped_slot);
 
     slot_bad = -1;
     if (segment > 0) begin
-      what = {"after ", stop_case_name(stop_case(segment - 1))};
+      what = {"after ", stop_case_name(previous)};
       fault_model_run(follow_slot, follow.tag, 2_000_000, what, record);
       check_equal(record.status, model_status(), {what, ": record status"});
       check_equal(record.slot_bad, tb_chain_slot_bad(), {what, ": DONE_SLOT_BAD"});
@@ -513,16 +541,18 @@ task test_stop_power();
                                         follow.out_stride), 0, {what, ": output area"});
       slot_bad = tb_chain_slot_bad();
     end
-    if (segment < stops) begin
+    if (stopping) begin
       stop_power_run(stopped, stopped_slot, stop, slot_bad, stop_case_name(stop), met);
       if (met && stop.kind == StopAbort) met_abort++;
       if (met && stop.kind != StopAbort) met_error++;
+      previous = stop;
+      drawn++;
     end
     p0 += 32'(base.pulses());
   end
 
-  $display("%s: %0d ABORT0 and %0d error responses of %0d stops met a sample", test_name,
-           met_abort, met_error, stops);
+  $display("%s: %0d ABORT0 and %0d error responses of %0d stops (%0d planned) met a sample",
+           test_name, met_abort, met_error, drawn, stops);
   check(met_abort > 0, "no ABORT0 met a sample on its way into the power path");
   check(met_error > 0, "no error response met a sample on its way into the power path");
 endtask
