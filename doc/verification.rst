@@ -130,7 +130,7 @@ make target and top-level tests by ``test-top-<name>``.
    * - Ring geometry written while a cut pulse is finished, ENABLE written 0
        and 1 while the channel's input is stalled
      - ``cut_geometry``, ``cs_cut_geometry``, ``enable_toggle``,
-       ``cs_enable_toggle``
+       ``cs_enable_toggle``, ``cut_random``, ``cs_cut_random``
    * - Job queue, validation, release point, holds and STEP
      - ``test-seq``, ``queue``, ``cs_queue``, ``regs``, ``release_raw_end``,
        ``cs_release_raw_end``, ``job_end``, ``cs_job_end``, ``soak``,
@@ -527,9 +527,33 @@ else in memory fails too.
        channel takes beats while it pads, so its pulse 11 keeps the samples
        taken before the fall, and the held rounds stall its input
 
+   * - ``cut_random``, ``cs_cut_random``
+     - one reset, then trials on a random channel, each with: pulses of
+       short, exact or long length around N_r with random valid gaps, count
+       gaps and repeats; a cut after the header, around N_r, before the
+       ``tlast`` beat or anywhere, while the pulse streams or while its
+       input is stalled; the memory refusing AW or W or withholding B from
+       just before or after the fall; ENABLE low for 1 to 400 cycles; in
+       half the trials a new geometry (LOG2_NR from 8 to the build's
+       LOG2_N, 4 to 64 slots, bases in four regions with different high
+       words) written with or without STATUS polling, 0 to 250 cycles after
+       IDLE; pulses after the enable, some behind the counts before the cut;
+       a closing pulse of a count not used before, whose LAST_COUNT marks
+       the end of the trial. In some trials the other channel streams
+       meanwhile, the floor is set so that pulses overflow, or a geometry
+       register is written while ENABLE is 1
+     - per trial, every counter of both channels, both rings, all preset
+       areas and the W beats equal to the model, the registers read back,
+       CFG_REJECT set and cleared by the write while enabled, and a pulse
+       stalled at the fall cut with exactly the samples taken
+
 ``+cut_rounds``, ``+toggle_rounds`` and ``+held_rounds`` set the number of
-random rounds, and ``+cut_debug`` lists the W beats of each phase as runs
-of consecutive beats.
+random rounds, ``+cut_trials`` the number of trials of ``cut_random``, and
+``+cut_debug`` lists the W beats of each phase as runs of consecutive beats.
+``+cut_trace`` lists, for each trial, the packets the channel took and the
+register writes between them, by cycle. ``make test`` runs 100 trials of
+``cut_random`` and 30 of ``cs_cut_random``, and longer runs of 300 trials on
+other seeds go outside it.
 
 Faults inside a job
 -------------------

@@ -325,6 +325,7 @@ module tb_top #(
     `include "test_faults.svh"
     `include "test_stop.svh"
     `include "test_cut.svh"
+    `include "test_cut_random.svh"
   endclass
 
   tb_bench bench;
@@ -453,6 +454,7 @@ module tb_top #(
       "reset_counters": bench.test_reset_counters();
       "cut_geometry", "cs_cut_geometry": bench.test_cut_geometry();
       "enable_toggle", "cs_enable_toggle": bench.test_enable_toggle();
+      "cut_random", "cs_cut_random": bench.test_cut_random();
       default: bench.check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish();

@@ -233,6 +233,11 @@ $(eval $(call TB_CS_TEST,cs_cut_geometry,95))
 $(eval $(call TB_TEST,enable_toggle,94))
 $(eval $(call TB_CS_TEST,cs_enable_toggle,96))
 
+# Random cuts, toggles and geometry writes on both channels. Longer probes
+# run outside CI with a larger +cut_trials and other seeds.
+$(eval $(call TB_TEST,cut_random,97,+cut_trials=100))
+$(eval $(call TB_CS_TEST,cs_cut_random,98,+cut_trials=30))
+
 # Random soak of the job queue on both channels
 $(eval $(call TB_TEST,soak,60,+soak_cycles=2000000))
 $(eval $(call TB_CS_TEST,cs_soak,80,+soak_cycles=2000000))
