@@ -50,8 +50,9 @@ fall is kept in a flag until its marker is issued, because the slot writer
 can stall stage 1 for the whole time ``ENABLE`` is 0 while it pads a short
 pulse. Each beat also takes the ring geometry of its acceptance cycle into
 the skid buffer, and a header passes it on to every stage behind it, so a
-pulse that is still being finished after a geometry write keeps its own. Beats
-taken while ``ENABLE`` is 0 are dropped at the input, and after ``ENABLE``
+pulse that is still being finished after a geometry write keeps its own.
+Beats taken while ``ENABLE`` is 0 carry that state through the skid buffer
+and are dropped at its output, behind the cut marker, and after ``ENABLE``
 rises the framing discards through the next ``tlast`` again. A
 resynchronization does not discard anything, since its header was a real one.
 
