@@ -321,6 +321,7 @@ RD build, top level:
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
 | `test-top-cut_geometry` | pulse 36 (N_r 1,024, 4 slots) cut after 126 samples, `CH0_CFG` written with N_r 256 two cycles after the first STATUS read that shows IDLE, then pulses after the next enable; 24 random rounds of cut points, waits and new geometries (N_r shorter, longer or kept, other slot counts and bases) | cut pulse padded to its own N_r in its own slot, status word at the old base, pulses after the enable in the new ring; whole ring and status areas and every W beat equal to the C ingest model (1,381 checks) | |
 | `test-top-enable_toggle` | `CH1_CTRL` written 0 and, in the next access, 1 while the channel pads a 4-sample pulse 10 with 3 samples of pulse 11 taken; 24 random rounds of short pulses, toggle points and gaps; 12 rounds with the input held by refused AW | pulse 11 ends after its 3 samples (PADDED, `SHORT`), the rest of its packet is discarded and pulse 20 taken as is; every round equal to the C ingest model (875 checks) | |
+| `test-top-cut_random` | 100 random trials on either channel: pulses short, exact or long, cut after the header, near N_r, before `tlast` or anywhere, while streaming or with the input or the memory stalled, ENABLE low for 1 to 400 cycles, a new geometry in half the trials (LOG2_NR 8 to 14, 4 to 64 slots, new bases) written 0 to 250 cycles after IDLE or without polling, the other channel streaming, overflows, and geometry writes while enabled | after every trial, every counter of both channels, both rings and status areas and every W beat equal to the model; CFG_REJECT for a write while enabled | |
 | `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 2 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
 | `test-top-regs` | reset values and access types of the registers, byte strobes, write-one-to-clear, unmapped and unaligned addresses, a refused channel configuration, commands with nothing to act on, and an access in the first cycle after reset | as specified (203 checks) | |
 | `test-top-regmap` | every register of the interface specification through the APB port at its `sw/lip_regs.h` address, every field position, whole mask, shift macro and constant of the header against the specification's tables, and every word address up to 0x3FC (with a few beyond and the unaligned addresses inside each register) | addresses, field positions and masks, reset values (also against the reset values the header gives: its reset constants, BUILD from `LIP_BUILD_RD`/`LIP_BUILD_CS`, STATUS from `STATUS.IDLE`), write-only registers reading 0, write behaviour, and `pslverr` with read data 0 exactly on the unlisted addresses, as specified (2,307 checks, and 2,307 in `test-top-cs_regmap`) | |
@@ -364,6 +365,7 @@ CS build, top level:
 | `test-top-cs_disable` | channel 1 disabled in four places inside pulse groups (lanes 1 and 3 cut mid-pulse, lane 0 cut after its header, between pulses), then a gap fill and a resynchronization to counts past the ring | ring, status words and counters equal to the model after each step; channel 0 CS job beside it bit-exact | |
 | `test-top-cs_cut_geometry` | pulse 36 (lane 0, N_r 512, 4 slots) cut after 114 samples, ring and status bases moved (status base 0xFF_FC00_0000) two cycles after STATUS shows IDLE; 24 random rounds as in `test-top-cut_geometry` | the cut pulse's group write and status beat at the old bases and slot count; ring and status areas and every W beat equal to the model (1,381 checks) | |
 | `test-top-cs_enable_toggle` | the input of `test-top-enable_toggle` (the CS channel keeps taking beats while it pads, so pulse 11 keeps the samples taken before the fall), and the rounds with the input held by refused AW | every round equal to the model (874 checks) | |
+| `test-top-cs_cut_random` | 30 trials of `test-top-cut_random` on CS rings | as in the RD build | |
 | `test-top-cs_abort_passes` | ABORT0 in T, S1, S2 and S3, each with a channel 1 CS job queued behind | every channel 0 job aborted; every channel 1 job bit-exact | |
 | `test-top-cs_stop_power` | as `test-top-stop_power`, stopped in S3 | as in the RD build | |
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
