@@ -1608,10 +1608,17 @@ their figures are not layout results.
 
 ``axi`` shows the same cause. Its 522 buffers sit on the address, data and
 enable pins of its register-file macros, whose clock pins are reached later
-than the flops that drive them (see "Layout results"). ``ingest_chan``
-(481 buffers, 8 macros) has not been analysed. Its layout database was not
-kept and ``make pnr-hold`` has not been run on it, so we do not know where
-its buffers sit.
+than the flops that drive them (see "Layout results").
+
+``ingest_chan`` has another cause. ``make pnr-hold PNR_UNIT=ingest_chan``
+puts all of its 416 buffers between the packed beat register of
+``lip_ingest_slot`` (``beat_data``) and the write data pins of the eight
+beat buffer macros. Without the buffers the BC hold slack there would be
+-20.8 to +18.0 ps (median -4.4 ps). The macro clock pins are reached a
+median 10.3 ps after the launching flops, but with no skew at all 414 of the
+421 endpoints would still be below the 20 ps repair margin, and with a 10 ps
+hold in place of the macro models' flat 50 ps none would be. The buffers
+therefore pay for the macros' hold time, not for skew.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -1643,5 +1650,5 @@ Cell counts are from the flow's own synthesis step
   the flow cannot place a unit with its parts as black boxes. The sincos,
   the CS recurrence lane and the writer of ``lip_out`` have wrappers but no
   layout (see above).
-* ``lip_ingest`` as a whole, which is two channels of 35,118 cells in the RD
+* ``lip_ingest`` as a whole, which is two channels of 36,279 cells in the RD
   build. One channel stands for both.
