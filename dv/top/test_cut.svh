@@ -67,7 +67,7 @@ function void replay_beat(int channel, tb_beat_t beat);
   if (beat.last) replay_finish(channel);
 endfunction
 
-// The fall cuts the open pulse; the rise discards through the next tlast and
+// The fall cuts the open pulse. The rise discards through the next tlast and
 // brings in the geometry that the registers hold
 function void replay_write(int channel, tb_apb_write_t write);
   tb_geometry_t geometry;
@@ -229,9 +229,9 @@ task wait_packet(int channel, logic [31:0] count, int samples, int timeout, outp
   end
 endtask
 
-// Settle: the digitizer drained, the model fed, the block finished the
-// model's last count; then counters, rings, preset areas and the W beats
-// since the previous settle against the bytes the model wrote
+// Wait until the digitizer is drained and the block has finished the model's
+// last count, then compare counters, rings, preset areas and the W beats
+// since the previous settle with the model
 task settle_compare(int channel, string what);
   bit ok;
   longint bad;

@@ -1,4 +1,4 @@
-// Resets: block and memory together in mid-pass, QUIESCE then the block alone, one-cycle resets
+// Reset tests
 
 task wait_pass(int pass, int reads, longint timeout, string what);
   logic [31:0] value;
