@@ -236,8 +236,9 @@ the testbench waits until the channel has finished, then compares all
 counters and every sample and status word of every slot the model knows. The
 slave also flags any byte written outside the ring and status areas, and a
 separate monitor checks that no status word is sent while a sample burst of
-its slot waits for its response, and that the last finished count never runs
-ahead of its status word.
+its slot in the same ring geometry waits for its response. The monitor also
+takes the count from each status beat it sees, and the last finished count
+must never move to a count whose status write still waits for its response.
 
 .. list-table::
    :header-rows: 1
@@ -275,11 +276,36 @@ ahead of its status word.
    * - rates, see below
      - pass
      - pass
+   * - random ENABLE lows and ring geometry writes over random pulse lengths,
+       stream stalls and W stalls, see below
+     - not run
+     - pass
+
+The last phase runs random rounds on channel 1. Each round sends two to four
+pulses whose lengths are drawn around the pulse ends (0, 1, 3, 4, N_r - 1,
+N_r and N_r + 2 samples) or anywhere up to 300, and takes ``ENABLE`` low one to
+three times, for 1 to 4 cycles each, at a random point in them. A third of
+the rounds write a new ring geometry in the first low, alternating between
+N_r 512 and N_r 256 rings, and the old ring is then compared as well. The W
+channel runs at 70 % or 10 % or is held through the lows, so the cuts also
+meet a stalled pipeline. A run has 16 rounds, and ``+cut_rounds=N`` sets
+another number, with the cycle watchdog raised by 10,000 cycles for each
+round above 16.
 
 The bound checkers ``lip_ingest_chk`` and ``lip_ingest_wr_chk`` hold the
 stream and write handshake rules, W beats per burst, no 4 KB crossing, full
 buffering before an AW, room in the response tracker, and counters that only
-step forward together with their events.
+step forward together with their events. ``lip_ingest_chk`` also queues the
+ring geometry of every header that the framing takes, in the cycle the header
+is accepted, and checks that the slot stage (the gather in the CS build)
+receives each header with exactly that geometry. The queue holds the four
+headers that can be between the input and that stage (two in the skid, one
+in each pipeline stage), and an assertion checks that it never overflows.
+``lip_ingest_hdr_chk`` follows the framing of the accepted beats and checks
+that every fall of ``ENABLE`` that meets a header or an open pulse is
+followed by exactly one cut marker, in the first cycle that stage 1 can take
+it behind the beats accepted before the fall, and that no other cut marker
+is issued.
 
 In the CS build the model gathers the lanes of each group as the interface
 specification describes and commits a group write when lane 3 is decided, at
@@ -289,7 +315,7 @@ job's last count. The testbench drives the pending-job arrays of
 addresses, so a lane written without its strobe, or a dropped pulse that
 overwrites its neighbours in a block, fails the comparison. The order monitor
 checks strobed lanes instead of slots: no status beat is sent while a block
-beat of one of its lanes waits for its response. Every case of the table
+beat of one of its lanes in the same ring geometry waits for its response. Every case of the table
 above passes on the CS build too, and these cases are added:
 
 .. list-table::

@@ -18,6 +18,13 @@ module lip_ingest_chk
     input ingest_evt_t  evt,
     input logic         enable,
 
+    // ENABLE and ring geometry as the framing stage sees them
+    input logic                          framing_enable,
+    input log2n_t                        log2_nr,
+    input logic       [SLOT_INDEX_W-1:0] slot_mask,
+    input area_base_t                    ring_base,
+    input area_base_t                    status_base,
+
     input logic           item_valid,
     input logic           item_ready,
     input logic           item_header,
@@ -29,6 +36,11 @@ module lip_ingest_chk
   // new value first shows). The top-level tests read these tables to show
   // that a header met the change in the cycle they aimed at.
   localparam int SPAN = 2;
+
+  // Headers between the input and the slot or gather stage: two in the skid,
+  // one in stage 1 and one at the framing output
+  localparam int HEADERS_IN_FLIGHT = 4;
+  localparam int FIFO_INDEX_W = $clog2(HEADERS_IN_FLIGHT);
 
   logic in_packet;
   logic header;
@@ -42,6 +54,18 @@ module lip_ingest_chk
   int unsigned header_at_rise[2*SPAN+1];
   int unsigned header_at_fall[2*SPAN+1];
   // verilator lint_on UNUSEDSIGNAL
+
+  logic framing_open;
+  logic header_taken;
+  logic header_handed;
+  ring_geometry_t header_fifo[HEADERS_IN_FLIGHT];
+  logic [FIFO_INDEX_W-1:0] fifo_head;
+  logic [FIFO_INDEX_W-1:0] fifo_tail;
+  logic [FIFO_INDEX_W:0] fifo_count;
+
+  // The head is a public signal, so that the assertion samples that entry
+  // alone and not the whole FIFO in every time step
+  ring_geometry_t oldest_geometry  /* verilator public_flat_rd */;
 
   assign header = tvalid && tready && !in_packet;
   assign changed = enable != enable_before;
@@ -89,11 +113,42 @@ module lip_ingest_chk
     return (current == previous) || (current == previous + 32'd1);
   endfunction
 
-  // A header waiting at the framing output keeps its geometry, although the
-  // framing stage takes the next header's geometry into the same register
-  a_header_geometry_held :
+  // Ring geometry of every header at its acceptance, in framing order. The
+  // framing closes at reset and while ENABLE is 0 and opens again after the
+  // next tlast, so only the headers it takes are queued.
+  assign header_taken  = tvalid && tready && framing_enable && framing_open && !in_packet;
+  assign header_handed = item_valid && item_ready && item_header;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      framing_open <= 1'b0;
+      fifo_head <= '0;
+      fifo_tail <= '0;
+      fifo_count <= '0;
+    end else begin
+      if (!framing_enable) framing_open <= 1'b0;
+      else if (tvalid && tready && tlast) framing_open <= 1'b1;
+
+      if (header_taken) begin
+        header_fifo[fifo_tail] <= '{log2_nr, slot_mask, ring_base, status_base};
+        fifo_tail <= fifo_tail + 1'b1;
+      end
+      if (header_handed) fifo_head <= fifo_head + 1'b1;
+      fifo_count <= fifo_count + (FIFO_INDEX_W + 1)'(header_taken)
+          - (FIFO_INDEX_W + 1)'(header_handed);
+    end
+  end
+
+  assign oldest_geometry = header_fifo[fifo_head];
+
+  a_header_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      item_valid && item_header && !item_ready |=> $stable(item_geometry));
+      header_taken && !header_handed |-> fifo_count < (FIFO_INDEX_W + 1)'(HEADERS_IN_FLIGHT));
+
+  // The slot or gather stage takes each header with the geometry of its acceptance
+  a_header_geometry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_handed |-> fifo_count != '0 && item_geometry == oldest_geometry);
 
   a_stream_held :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
@@ -178,6 +233,11 @@ bind lip_ingest_chan lip_ingest_chk u_chk (
     .stat(stat),
     .evt(evt),
     .enable(cfg.enable),
+    .framing_enable(cfg_q.enable),
+    .log2_nr(cfg_q.log2_nr),
+    .slot_mask(slot_mask),
+    .ring_base(cfg_q.ring_base[lip_pkg::AXI_ADDR_W-1:lip_ingest_pkg::BASE_ALIGN_W]),
+    .status_base(cfg_q.status_base[lip_pkg::AXI_ADDR_W-1:lip_ingest_pkg::BASE_ALIGN_W]),
     .item_valid(item_valid),
     .item_ready(item_ready),
     .item_header(item.kind == lip_ingest_pkg::ITEM_HEADER),

@@ -12,7 +12,7 @@ module lip_ingest_hdr_chk (
     input logic beat_valid,
     input logic beat_ready,
     input logic stage1_ready,
-    input logic pulse_cut
+    input logic cut_marker
 );
 
   typedef enum logic [1:0] {
@@ -24,8 +24,8 @@ module lip_ingest_hdr_chk (
 
   localparam int DUE_DEPTH = 4;
 
-  // Framing of the accepted beats, as the specification gives it, and the
-  // number of beats accepted before each fall that met an open pulse
+  // Framing of the accepted beats, and the number of beats accepted before
+  // each fall that met a header or a pulse
   input_state_t input_state;
   logic [7:0] accepted;
   logic [7:0] taken;
@@ -33,14 +33,15 @@ module lip_ingest_hdr_chk (
   logic [1:0] due_head;
   logic [1:0] due_tail;
   logic [2:0] due_count;
-  logic fall_in_pulse;
+  logic fall_in_frame;
   logic [7:0] due_next;
   logic cut_owed;
 
-  // A fall can be cut in its own cycle when no beat waits in the skid
-  assign fall_in_pulse = !enable && input_state == INPUT_BODY;
+  // A fall between packets owes a cut as well, because the marker clears the
+  // expected count. It can be cut in its own cycle when no beat waits in the skid.
+  assign fall_in_frame = !enable && (input_state == INPUT_HEADER || input_state == INPUT_BODY);
   assign due_next = (due_count != '0) ? due[due_head] : accepted;
-  assign cut_owed = (due_count != '0 || fall_in_pulse) && taken == due_next;
+  assign cut_owed = (due_count != '0 || fall_in_frame) && taken == due_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -62,25 +63,26 @@ module lip_ingest_hdr_chk (
         endcase
       end
 
-      if (fall_in_pulse) begin
+      if (fall_in_frame) begin
         due[due_tail] <= accepted;
         due_tail <= due_tail + 2'd1;
       end
-      if (pulse_cut) due_head <= due_head + 2'd1;
-      due_count <= due_count + 3'(fall_in_pulse) - 3'(pulse_cut);
+      if (cut_marker) due_head <= due_head + 2'd1;
+      due_count <= due_count + 3'(fall_in_frame) - 3'(cut_marker);
     end
   end
 
-  // A fall of ENABLE with a pulse open is followed by its cut, in the first
-  // cycle that stage 1 can take it after the beats accepted before the fall
+  // A fall of ENABLE with a header or pulse open is followed by its cut, in
+  // the first cycle that stage 1 can take it after the beats accepted before
+  // the fall
   a_fall_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_owed && stage1_ready |-> pulse_cut);
+  assert property (@(posedge clk) disable iff (!rst_n) cut_owed && stage1_ready |-> cut_marker);
 
   a_cut_after_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_cut |-> cut_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) cut_marker |-> cut_owed);
 
   a_due_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fall_in_pulse |-> due_count < 3'(DUE_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) fall_in_frame |-> due_count < 3'(DUE_DEPTH));
 
   fall_cut_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) cut_owed && !stage1_ready && enable);
@@ -97,6 +99,6 @@ bind lip_ingest_hdr lip_ingest_hdr_chk u_hdr_chk (
     .beat_valid(beat_valid),
     .beat_ready(beat_ready),
     .stage1_ready(stage1_ready),
-    .pulse_cut(load_cut && frame_state == FRAME_BODY)
+    .cut_marker(load_cut)
 );
 `endif

@@ -12,6 +12,9 @@ module tb_watchdog #(
     parameter longint SLOW_SCALE = 1,
     parameter string RUNS_ARG = "",
     parameter int RUNS = 1,
+    parameter string STEPS_ARG = "",
+    parameter int STEPS = 0,
+    parameter longint STEP_CYCLES = 0,
     parameter bit HANG_TAKES_PASS = 1'b0
 ) (
     input logic clk,
@@ -29,15 +32,22 @@ module tb_watchdog #(
     else $display("%s: %0d passed, %0d failed", LABEL, pass_count, fail_count);
   endfunction
 
-  // LIMIT is sized for RUNS runs, and a longer run raises it in proportion
+  // LIMIT is sized for RUNS runs, and a longer run raises it in proportion.
+  // It also covers STEPS steps of a phase, and each further step adds
+  // STEP_CYCLES.
   initial begin
     int runs = RUNS;
+    int steps = STEPS;
     stop_on_fail = $test$plusargs("stop_on_fail");
     limit = LIMIT;
     if ($test$plusargs("slow")) limit *= SLOW_SCALE;
     if (RUNS_ARG != "") begin
       void'($value$plusargs({RUNS_ARG, "=%d"}, runs));
       limit = limit / RUNS * longint'(runs > RUNS ? runs : RUNS);
+    end
+    if (STEPS_ARG != "") begin
+      void'($value$plusargs({STEPS_ARG, "=%d"}, steps));
+      if (steps > STEPS) limit += STEP_CYCLES * longint'(steps - STEPS);
     end
     void'($value$plusargs("watchdog=%d", limit));
   end

@@ -10,11 +10,16 @@ module tb_ingest #(
 
   localparam bit CS = BUILD == BUILD_CS;
 
+  // Random cut rounds of the default run, and the cycle budget of one more
+  localparam int CUT_ROUNDS = 16;
+  localparam longint ROUND_CYCLES = 10_000;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   passed;
   int   failed;
   int   batches = 8;
+  int   cut_rounds = CUT_ROUNDS;
 
   always #1.5 clk = !clk;
 
@@ -911,6 +916,122 @@ module tb_ingest #(
     end
   endtask
 
+  // Cut markers of channel 1 that met a stall, counted for the log
+  longint stalled_cut_cycles;
+  longint late_cuts;
+  longint cuts_after_rise;
+  always @(posedge clk) begin
+    if (u_dut.u_chan1.u_hdr.u_hdr_chk.cut_owed && !u_dut.u_chan1.u_hdr.stage1_ready)
+      stalled_cut_cycles++;
+    if (u_dut.u_chan1.u_hdr.u_hdr_chk.cut_marker) begin
+      if (u_dut.u_chan1.u_hdr.u_hdr_chk.due_count != '0) late_cuts++;
+      if (u_dut.u_chan1.u_hdr.enable) cuts_after_rise++;
+    end
+  end
+
+  // Random rounds on channel 1. Each round sends two to four pulses of random
+  // lengths and takes ENABLE low one to three times, for 1 to 4 cycles each,
+  // at a random point in them. A third of the rounds write a new ring geometry
+  // in the first low, and the W channel runs at 70 % or 10 % or is held
+  // through the lows. The round ends with full pulses, then the model is
+  // compared, with the old ring too after a geometry change.
+  task automatic run_cut_random(input int rounds);
+    ingest_model model = u_dig1.model;
+    bit [31:0] c = 32'd1000;
+    bit use_b = 1'b1;
+    set_enable(1, 1'b0);
+    configure(1, 8, 3, 40'hA5_0000_0840, 40'hA5_1000_0FC0, 64, 4);
+    model.status_known.delete();
+    model.data_known.delete();
+    set_enable(1, 1'b1);
+    u_dig1.send_samples(1, 1'b1);
+    set_release(1, c);
+    for (int i = 0; i < 8; i++) send(1, c++, model.n_r());
+    settle(1, "random cuts, warm-up");
+    c += 32'd4;
+
+    for (int r = 0; r < rounds; r++) begin
+      int pulses = $urandom_range(4, 2);
+      int lengths[$];
+      int total = 0;
+      int n_r = model.n_r();
+      int mode = $urandom_range(2);
+      bit geo = $urandom_range(2) == 0;
+      bit held = mode == 2;
+      ingest_model old;
+
+      // Lengths around the pulse ends, or anywhere
+      for (int i = 0; i < pulses; i++) begin
+        int pick = $urandom_range(7);
+        int len;
+        case (pick)
+          0: len = 0;
+          1: len = 1;
+          2: len = 3;
+          3: len = 4;
+          4: len = n_r - 1;
+          5: len = n_r;
+          6: len = n_r + 2;
+          default: len = $urandom_range(300, 5);
+        endcase
+        lengths.push_back(len);
+        total += len + 1;
+      end
+      $display("%0t random cuts round %0d: count %h, lengths %p, geometry %0d, mode %0d", $time, r,
+               c, lengths, geo, mode);
+
+      set_release(1, c);
+      u_dig1.stall_pct = $urandom_range(1) ? 0 : 20;
+      if (held) begin
+        u_mem1.aw_ready_pct = 0;
+        u_mem1.w_ready_pct  = 0;
+      end else begin
+        u_mem1.w_ready_pct = (mode == 1) ? 10 : 70;
+      end
+      fork
+        foreach (lengths[i]) send(1, c + 32'(i), lengths[i]);
+        begin
+          int lows = $urandom_range(3, 1);
+          repeat ($urandom_range(total + 20)) @(posedge clk);
+          for (int t = 0; t < lows; t++) begin
+            ctl.cfg[1].enable <= 1'b0;
+            if (geo && t == 0) begin
+              repeat (2) @(posedge clk);
+              if (use_b) change_geometry(1, 9, CS ? 3 : 2, 40'hB3_0000_1040, 40'hB3_4000_0080, old);
+              else change_geometry(1, 8, 3, 40'hA5_0000_0840, 40'hA5_1000_0FC0, old);
+              repeat ($urandom_range(4, 2)) @(posedge clk);
+            end else begin
+              repeat ($urandom_range(4, 1)) @(posedge clk);
+            end
+            ctl.cfg[1].enable <= 1'b1;
+            repeat ($urandom_range(3, 1)) @(posedge clk);
+          end
+          if (held) begin
+            repeat ($urandom_range(300, 20)) @(posedge clk);
+            u_mem1.aw_ready_pct = 70;
+            u_mem1.w_ready_pct  = 70;
+          end
+        end
+      join
+
+      u_mem1.w_ready_pct = 70;
+      u_dig1.stall_pct   = 20;
+      c += 32'(pulses + $urandom_range(3));
+      set_release(1, c);
+      for (int i = 0; i < 3; i++) send(1, c++, model.n_r());
+      while (CS && c[1:0] != 2'd0) send(1, c++, model.n_r());
+      settle(1, $sformatf("random cuts round %0d", r));
+      if (geo) begin
+        finish_geometry(1, old, $sformatf("random cuts round %0d, old ring", r));
+        use_b = !use_b;
+      end
+      c += 32'd4;
+    end
+    $display(
+        "random cuts: %0d rounds, %0d cycles with a cut waiting, %0d cuts late, %0d after a rise",
+        rounds, stalled_cut_cycles, late_cuts, cuts_after_rise);
+  endtask
+
   initial begin
     ctl.cfg = '0;
     ctl.release_pt = '0;
@@ -918,6 +1039,7 @@ module tb_ingest #(
     ctl.pend_channel = '0;
     ctl.pend_last = '0;
     void'($value$plusargs("batches=%d", batches));
+    void'($value$plusargs("cut_rounds=%d", cut_rounds));
     configure(0, 8, 4, 40'h00_2000_0FC0, 40'h00_3000_0000, 8, 16);
     configure(1, 10, 3, 40'hA5_0000_0840, 40'hA5_1000_0FC0, 64, 4);
     ctl.cfg[0].enable <= 1'b1;
@@ -995,6 +1117,7 @@ module tb_ingest #(
 
     run_enable_cuts();
     run_geometry_in_stall();
+    run_cut_random(cut_rounds);
 
     if (CS) begin
       $display("early group writes for pending jobs: %0d and %0d", u_dig0.model.early_writes,
@@ -1013,18 +1136,24 @@ module tb_ingest #(
   end
 
   initial begin
+    int rounds = CUT_ROUNDS;
+    void'($value$plusargs("cut_rounds=%d", rounds));
     #20ms;
+    if (rounds > CUT_ROUNDS) repeat (ROUND_CYCLES * longint'(rounds - CUT_ROUNDS)) @(posedge clk);
     $display("tb_ingest: %0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "tb_ingest timed out");
   end
 
   // First-failure stop and cycle watchdog
   tb_watchdog #(
-      .NAME    ("tb_ingest"),
-      .LABEL   (CS ? "tb_ingest (CS build)" : "tb_ingest (RD build)"),
-      .LIMIT   (CS ? 64'd1_200_000 : 64'd1_050_000),
-      .RUNS_ARG("batches"),
-      .RUNS    (8)
+      .NAME       ("tb_ingest"),
+      .LABEL      (CS ? "tb_ingest (CS build)" : "tb_ingest (RD build)"),
+      .LIMIT      (CS ? 64'd1_200_000 : 64'd1_050_000),
+      .RUNS_ARG   ("batches"),
+      .RUNS       (8),
+      .STEPS_ARG  ("cut_rounds"),
+      .STEPS      (CUT_ROUNDS),
+      .STEP_CYCLES(ROUND_CYCLES)
   ) u_watchdog (
       .clk        (clk),
       .passed     (passed),

@@ -1,9 +1,9 @@
 // Ordering rules of one channel's writes. A status word may be sent only
-// when no sample burst of its slot waits for a response, and the last
-// finished count may move to c only when no status write of c's slot waits.
-// In the CS build a write covers the strobed lanes of a group of four slots.
-// While a channel finishes pulses of an earlier geometry, the testbench sets
-// it in previous, and a write inside its areas belongs to it.
+// when no sample burst of its slot in the same geometry waits for a response,
+// and the last finished count may move to c only when no status write that
+// carries c waits. In the CS build a write covers the strobed lanes of a group
+// of four slots. While a channel finishes pulses of an earlier geometry, the
+// testbench sets it in previous, and a write inside its areas belongs to it.
 module tb_ingest_order
   import lip_pkg::*;
 #(
@@ -25,6 +25,8 @@ module tb_ingest_order
     bit [3:0] lanes;
     addr_t addr;
     ingest_cfg_t geometry;
+    bit count_known;
+    logic [31:0] count;
   } write_t;
 
   ingest_cfg_t previous;
@@ -53,8 +55,17 @@ module tb_ingest_order
     return cfg;
   endfunction
 
-  function automatic int slot_of(logic [31:0] count, ingest_cfg_t geometry);
-    return int'(count & ((32'd1 << geometry.log2_slots) - 1));
+  function automatic bit same_geometry(ingest_cfg_t a, ingest_cfg_t b);
+    return a.log2_nr == b.log2_nr && a.log2_slots == b.log2_slots && a.ring_base == b.ring_base
+        && a.status_base == b.status_base;
+  endfunction
+
+  // A status write carries count c once its beat is sent. A CS beat keeps the
+  // group's first count, and its strobes name the lanes.
+  function automatic bit carries(write_t entry, logic [31:0] count);
+    if (!entry.status || !entry.count_known) return 1'b0;
+    if (CS) return entry.count == {count[31:2], 2'b00} && entry.lanes[count[1:0]];
+    return entry.count == count;
   endfunction
 
   always @(posedge clk) begin
@@ -67,10 +78,7 @@ module tb_ingest_order
 
       if (last_valid && last_count !== last_seen) begin
         foreach (pending[i]) begin
-          int slot;
-          slot = slot_of(last_count, pending[i].geometry);
-          if (pending[i].status && (CS ? pending[i].group == slot / 4 && pending[i].lanes[slot%4]
-                                        : pending[i].slot == slot)) begin
+          if (carries(pending[i], last_count)) begin
             $display("ERROR %0t count %h reported before its status word response", $time,
                      last_count);
             violations++;
@@ -93,6 +101,8 @@ module tb_ingest_order
             : int'(((wr.aw_addr - geometry.ring_base)
                     & ((addr_t'(8) << geometry.log2_slots) - 1)) >> 5);
         entry.lanes = '0;
+        entry.count_known = 1'b0;
+        entry.count = '0;
         issued.push_back(entry);
         pending.push_back(entry);
       end
@@ -104,15 +114,28 @@ module tb_ingest_order
         if (issued[0].status) begin
           status_checks++;
           foreach (pending[i]) begin
-            if (!pending[i].status && pending[i].group == issued[0].group
-                && (pending[i].lanes & lanes) != '0) begin
+            if (!pending[i].status && pending[i].group == issued[0].group && same_geometry(
+                    pending[i].geometry, issued[0].geometry
+                ) && (pending[i].lanes & lanes) != '0) begin
               $display("ERROR %0t status of group %0d lanes %b sent before its blocks' responses",
                        $time, issued[0].group, lanes);
               violations++;
             end
           end
         end
-        foreach (pending[i]) if (pending[i].id == issued[0].id) pending[i].lanes = lanes;
+        foreach (pending[i]) begin
+          if (pending[i].id == issued[0].id) begin
+            pending[i].lanes = lanes;
+            if (issued[0].status) begin
+              for (int lane = 3; lane >= 0; lane--) begin
+                if (lanes[lane]) begin
+                  pending[i].count = wr.w_data[64*lane+:32] - 32'(lane);
+                  pending[i].count_known = 1'b1;
+                end
+              end
+            end
+          end
+        end
         void'(issued.pop_front());
       end else if (wr.w_valid && wr.w_ready) begin
         if (first_beat && issued[0].status) begin
@@ -125,12 +148,18 @@ module tb_ingest_order
           end
           status_checks++;
           foreach (pending[i]) begin
-            if (!pending[i].status && pending[i].slot == slot) begin
+            if (!pending[i].status && pending[i].slot == slot && same_geometry(
+                    pending[i].geometry, issued[0].geometry
+                )) begin
               $display("ERROR %0t status word of slot %0d sent before its samples' responses",
                        $time, slot);
               violations++;
             end
-            if (pending[i].id == issued[0].id) pending[i].slot = slot;
+            if (pending[i].id == issued[0].id) begin
+              pending[i].slot = slot;
+              pending[i].count = wr.w_data[32*issued[0].addr[4:2]+:32];
+              pending[i].count_known = 1'b1;
+            end
           end
         end
         first_beat = wr.w_last;
