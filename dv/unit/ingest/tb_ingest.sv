@@ -303,15 +303,17 @@ module tb_ingest #(
   // A segment whose first count is 2 mod 4 (as P0 = 5,942): its last two
   // pulses are lanes 0 and 1 of a group, written early while the job is
   // pending, and lanes 2 and 3 follow in a second write of the same blocks.
-  // An entry of the other channel for one of our counts must not act.
+  // An entry of the other channel for one of our counts must not act. It
+  // takes our own entry 3, because the other channel runs its random mix on
+  // its entries 2 and 3 meanwhile.
   task automatic run_pending(input int ch, inout bit [31:0] c);
     ingest_model model = model_of(ch);
     int n_r = model.n_r();
     c = {c[31:2], 2'b10} + 32'd4;
     set_release(ch, c);
-    ctl.pend_last[(1-ch)*4+3] <= c + 32'd3;
-    ctl.pend_channel[(1-ch)*4+3] <= 1'(1 - ch);
-    ctl.pend_valid[(1-ch)*4+3] <= 1'b1;
+    ctl.pend_last[ch*4+3] <= c + 32'd3;
+    ctl.pend_channel[ch*4+3] <= 1'(1 - ch);
+    ctl.pend_valid[ch*4+3] <= 1'b1;
     for (int k = 0; k < 4; k++) send(ch, c + 32'(k), n_r);
     settle(ch, "pending, other channel's job");
     send(ch, c + 32'd4, n_r);
