@@ -951,7 +951,7 @@ ran on these trees: ``route`` on ``17c725a``; ``phgen_cs_reduce``,
 ``fft_reorder``, ``phgen_shift`` and ``rcmc_shift`` on ``8813ab1``;
 ``spmul_rd_lane`` on ``e1b1079``; ``dce_cs`` and ``csr_cs`` on
 ``6ece66f``; ``route_cs`` on ``57d5c28``; and ``ingest_chan`` and
-``ingest_cs_chan`` on ``6ab1c46``. Between each of these trees and this
+``ingest_cs_chan`` on ``90e1e5b``. Between each of these trees and this
 one, ``git diff`` of what the flow reads for the row shows only checker and
 bind files (which the flow leaves out), a comment in ``lip_evt_if``,
 settings of other parts in ``config.mk``, the ``BUILD`` parameter of the
@@ -1268,26 +1268,26 @@ PNR_UNIT=<unit>``.
    * - ``ingest_chan``
      - RD
      - 10
-     - 37,825
-     - 481
+     - 38,725
+     - 416
      - 8
-     - +915.9, +1,519.4
-     - +46.3, +27.7
+     - +899.0, +1,516.5
+     - +47.2, +26.4
      - 0
-     - 103 min
-     - 11.2 GB
+     - 83 min
+     - 12.1 GB
      - passed
    * - ``ingest_cs_chan``
      - CS
      - 10
-     - 48,100
-     - 220
+     - 49,660
+     - 62
      - 16
-     - +923.8, +1,522.2
-     - +31.2, +17.7
+     - +823.2, +1,506.9
+     - +32.1, +27.2
      - 0
-     - 101 min
-     - 15.2 GB
+     - 153 min, 42.4 of them held
+     - 16.4 GB
      - passed
    * - ``ct``
      - RD
@@ -1303,7 +1303,10 @@ PNR_UNIT=<unit>``.
      - passed
 
 ``ct`` needed 3,971 hold buffers, nearly all of them in front of its 40
-macros (see "Hold repair in ``ct``"). ``spmul_rd_lane`` took 202 minutes,
+macros (see "Hold repair in ``ct``"). The detailed router of
+``ingest_cs_chan`` was held (SIGSTOP) for 42.4 minutes while that of
+``ingest_chan`` finished, because the two together would have needed
+about 28 GB, so 111 minutes of its wall time were running. ``spmul_rd_lane`` took 202 minutes,
 most of them waiting on swap beside eight other layouts, and
 ``out_power_lane`` was held for 48.5 minutes at the end of global routing
 to keep memory for other runs, so 103 minutes of its wall time were

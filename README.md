@@ -468,7 +468,7 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 row's RTL, "both" for a part that the two builds share unchanged:
 
 | `PNR_UNIT` | Build | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `route` | RD | (none) | 4,143 | 0 | 0 | +880.1, +1,016.9 ps | +100.2, +54.4 ps | 0 | 30 min | 4.6 GB | passed |
 | `route_cs` | CS | (none) | 4,150 | 0 | 0 | +851.0, +997.6 ps | +101.9, +53.2 ps | 0 | 14 min | 4.6 GB | passed |
 | `out_pack` | both | (none) | 4,293 | 0 | 0 | +529.5 ps, +856.7 ps | +86.2 ps, +50.0 ps | 0 | 31 min | 1.9 GB | passed |
@@ -493,8 +493,8 @@ row's RTL, "both" for a part that the two builds share unchanged:
 | `phgen_cs_tiles` | CS | (none) | 35,937 | 42 | 0 | +332.0 ps, +1,223.4 ps | +88.2 ps, +55.1 ps | 0 | 76 min | 8.6 GB | passed |
 | `seq` | RD | 14 | 35,670 | 9 | 2 | +43.8 ps, +1,117.3 ps | +54.8 ps, +12.5 ps | 0 | 206 min | 9.2 GB | passed |
 | `rcmc_mul` | RD | (none) | 36,084 | 0 | 0 | +370.6 ps, +1,268.8 ps | +100.0 ps, +49.5 ps | 0 | 80 min | 8.3 GB | passed |
-| `ingest_chan` | RD | 10 | 37,825 | 481 | 8 | +915.9 ps, +1,519.4 ps | +46.3 ps, +27.7 ps | 0 | 103 min | 11.2 GB | passed |
-| `ingest_cs_chan` | CS | 10 | 48,100 | 220 | 16 | +923.8 ps, +1,522.2 ps | +31.2 ps, +17.7 ps | 0 | 101 min | 15.2 GB | passed |
+| `ingest_chan` | RD | 10 | 38,725 | 416 | 8 | +899.0, +1,516.5 ps | +47.2, +26.4 ps | 0 | 83 min | 12.1 GB | passed |
+| `ingest_cs_chan` | CS | 10 | 49,660 | 62 | 16 | +823.2, +1,506.9 ps | +32.1, +27.2 ps | 0 | 153 min, 42.4 of them held | 16.4 GB | passed |
 | `ct` | RD | 10 | 54,488 | 3,971 | 40 | +818.8 ps, +1,425.6 ps | +51.7 ps, +22.3 ps | 0 | 175 min | 19.6 GB | passed |
 
 The 522 hold buffers of `axi` all sit on
