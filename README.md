@@ -701,6 +701,15 @@ is not a release.
 - At the top level the power formats run with the looks 1 x 1, 8 x 1,
   1 x 8, 3 x 5 and 8 x 8 on one scene size. Every other look count is
   covered at unit level (`test-out`).
+- `test-top-stop_power` reaches a stop that meets a sample on its way into
+  the power path through ABORT0 and read error responses. In the RD build
+  none of the write error stops of ten seeds met one, so that path of the
+  flush is checked only by the stops that do not meet a sample.
+- Each ingest channel carries the ring geometry (about 90 bits) with every
+  beat of its skid buffer, with each header and with each pulse or group,
+  which costs about 370 flip-flops per RD channel and 590 per CS channel.
+  Carrying `LOG2_SLOTS` in place of the decoded slot mask would save about
+  75 per channel.
 - Size: `lip_rcmc` keeps its window buffers in flip-flops (about 52,000),
   `lip_fft` keeps its short delay lines and twiddle ROMs in logic, and the CS
   build's geometry engine is about 120,000 cells. `lip_out` is
