@@ -703,7 +703,7 @@ is not a release.
   covered at unit level (`test-out`).
 - `test-top-stop_power` reaches a stop that meets a sample on its way into
   the power path through ABORT0 and read error responses. In the RD build
-  none of the ten write error stops in seven runs of seven seeds met one, so
+  none of the ten write error stops in runs on seven seeds met one, so
   the flush after a write error is checked only where no sample meets it.
 - Each ingest channel carries the ring geometry (about 90 bits) with every
   beat of its skid buffer, with each header and with each pulse or group,
