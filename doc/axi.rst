@@ -155,7 +155,7 @@ formal proofs note.
 
 On the RTL of commit ``69cdf34`` ``make test-axi`` passed 32,796 checks in
 96,353 cycles, with 7,600 write bursts, 2,280 reads and 1,006 write and 999
-read error responses. The release adds the error event, reset and queue
+read error responses. This tree adds the error event, reset and queue
 occupancy assertions of ``lip_axi_chk`` to that RTL, and with them the test
-passed in the ``.ci/run`` of commit ``7e295fa`` that the README gives under
+passed in the ``.ci/run`` of commit ``c45fb7c`` that the README gives under
 "CI time".

@@ -22,7 +22,7 @@ run in every simulation that builds their unit, every top-level test
 included.
 
 Every test and proof named in the table passed in the ``.ci/run`` of commit
-``7e295fa`` that the README gives under "CI time". The check of
+``c45fb7c`` that the README gives under "CI time". The check of
 ``test-top-queue`` for a segment one pulse short (DR13) is part of that
 run. The collection runs (``test-top-collect``
 and ``test-top-cs_collect``) are outside CI and passed again on this tree.

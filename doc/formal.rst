@@ -32,9 +32,9 @@ The table gives the lines that ``make -j2 formal`` printed on commit
 simulations (load average about 35 on eight cores). All 19 proofs passed in
 1129 s of wall time and 459 s of CPU time, 327 s of it for the ten
 corner-turn proofs. Wall times depend on the load, so the CPU times are the
-better guide. The proved units differ from the release RTL only in one line
+better guide. The proved units differ from the RTL of this tree only in one line
 of ``lip_seq`` (the non-finite count), and all 19 proofs passed again in the
-``.ci/run`` of commit ``7e295fa`` that the README gives under "CI time".
+``.ci/run`` of commit ``c45fb7c`` that the README gives under "CI time".
 
 .. list-table::
    :header-rows: 1

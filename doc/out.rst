@@ -162,7 +162,7 @@ last launch and that no accumulator read meets a write in flight.
    * - no stalls, measured rate, SLC, uint16 1 x 1 and binary32 3 x 5
      - 8,192 beats in 8,205 cycles each
 
-``make test-out`` on the RTL of commit ``69cdf34``, whose ``lip_out`` and
-checkers are those of the release, passed every case with 517 checks and
+``make test-out`` on the RTL of commit ``69cdf34``, whose ``lip_out`` is
+that of this tree (its power checker is older), passed every case with 517 checks and
 printed the rates above. The test also passed in the ``.ci/run`` of commit
-``7e295fa`` that the README gives under "CI time".
+``c45fb7c`` that the README gives under "CI time".

@@ -156,5 +156,5 @@ release, ``make test-rcmc`` passed 278,036 checks and printed 2.0000
 samples per cycle in and out on back-to-back groups. ``test-top-chain``,
 ``test-top-preload`` and ``test-top-edge`` passed on the same RTL, bit-exact
 at every pass and with the shifts and SQNR that the README gives. Every test
-in the table passed in the ``.ci/run`` of commit ``7e295fa`` that the README
+in the table passed in the ``.ci/run`` of commit ``c45fb7c`` that the README
 gives under "CI time".

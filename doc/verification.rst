@@ -447,7 +447,7 @@ top-level testbenches.
        them
 
 A test that misses a cycle it aims at fails, and every test in the table
-passed in the ``.ci/run`` of commit ``7e295fa`` that the README gives under
+passed in the ``.ci/run`` of commit ``c45fb7c`` that the README gives under
 "CI time". In
 ``write_meet`` the memory model holds AW low from the AR of the first read
 that gets SLVERR until that read's first R beat is taken. Both digitizers
@@ -531,7 +531,7 @@ else in memory fails too.
        gaps and repeats; a cut after the header, around N_r, before the
        ``tlast`` beat or anywhere, while the pulse streams or while its
        input is stalled; the memory refusing AW or W or withholding B from
-       just before or after the fall; ENABLE low for 1 to 400 cycles; in
+       just before or after the fall; ENABLE low for at least 1 cycle; in
        half the trials a new geometry (LOG2_NR from 8 to the build's
        LOG2_N, 4 to 64 slots, bases in four regions with different high
        words) written with or without STATUS polling, 0 to 250 cycles after
@@ -854,10 +854,9 @@ RECORD_FULL. The bursts leave few clean jobs (5 in ``soak`` and 1 in
 tests more than on the soak.
 
 Every one of these tests passed in both builds in the ``.ci/run`` of commit
-``7e295fa``. The tries and check counts below were printed on the RTL of
-commit ``c71fa66``, with the seeds in ``dv/top/top.mk``, by every RD test of
-the table and by ``cs_update_grant``, ``cs_nine_records`` and
-``cs_abort_load``, and were not printed again on the release RTL.
+``c45fb7c``, and the tries and check counts below are those that it printed,
+with the seeds in ``dv/top/top.mk``, for every RD test of the table and for
+``cs_update_grant``, ``cs_nine_records`` and ``cs_abort_load``.
 
 The tries of ``update_grant`` and ``cs_update_grant`` that are aimed at the
 load's own cycle run the pass before it on restarted memory timing. The end
@@ -867,7 +866,7 @@ from the last memory response of S2 to the load of S3 follows the memory's
 random timing (6 to 29 cycles in eight tries with seed 76), while the
 distance from the load grant of S2 to the cycle the load of S3 is asked for
 stays at 67,289 cycles, and eight such tries landed between 27 cycles before
-and 16 after the load. ``cs_update_grant`` measures 13 cycles early on its
+and 16 after the load. ``cs_update_grant`` measures 20 cycles early on its
 first try aimed at the load and hits the load's own cycle on the second
 (113 checks). ``nine_records`` and ``cs_nine_records`` reach the job end on
 the third try, ``update_grant`` the load's own cycle on the fourth (the
@@ -1017,12 +1016,11 @@ why CI keeps the top-level testbenches plain. These times come from one run
 with every simulation instrumented (``COV_TOP_ALL=1``) on a tree older than
 the release, on a machine whose load average stayed between 24 and 32.
 
-The figures below were printed by ``make COVERAGE=1 coverage-report`` in
-CI's own configuration. Every unit test in both builds and
+The figures below were printed by the coverage report of the ``.ci/run`` of
+commit ``c45fb7c`` that the README gives under "CI time". Every unit test in both builds and
 ``test-top-cov-abort_reads`` ran instrumented with ``make COVERAGE=1`` and
 passed, and the report passed on their data. The plain top-level tests leave
-no coverage data and were not part of this run. The ``.ci/run`` of commit
-``7e295fa``, whose RTL is that of the release, printed the same totals.
+no coverage data and were not part of this run.
 
 .. list-table::
    :header-rows: 1
@@ -1049,8 +1047,8 @@ no coverage data and were not part of this run. The ``.ci/run`` of commit
      - 197 of 197 (100.0 %)
      - 128 of 128 (100.0 %)
    * - ``ingest``
-     - 734 of 734 (100.0 %)
-     - 335 of 335 (100.0 %)
+     - 751 of 751 (100.0 %)
+     - 343 of 343 (100.0 %)
    * - ``out``
      - 304 of 304 (100.0 %)
      - 149 of 149 (100.0 %)
@@ -1070,8 +1068,8 @@ no coverage data and were not part of this run. The ``.ci/run`` of commit
      - 96 of 96 (100.0 %)
      - 47 of 47 (100.0 %)
    * - Total
-     - 4,351 of 4,351 (100.0 %)
-     - 1,753 of 1,753 (100.0 %)
+     - 4,368 of 4,368 (100.0 %)
+     - 1,761 of 1,761 (100.0 %)
 
 All 99 cover points were hit, and ``build/coverage/holes.txt`` was empty.
 The two top-level points are hit by ``test-top-abort_reads`` alone.

@@ -219,38 +219,32 @@ on a Yosys without `read_slang` or on a Verilator older than 5.052.
 ### CI time
 
 CI aims at half an hour and must finish within 120 minutes on two cores.
-The `.ci/run` of commit `7e295fa`, whose RTL and tests are those of this
-tree apart from a lookup helper of `dv/top/tb_regs.c` (after which
-`test-top-regmap` and `test-top-regs` passed again on their own), ran on a
-clean clone with an empty HOME and `CI=true`, pinned to two cores
-(`taskset -c 0,1`). Three layouts used the other six cores and all the
-memory, with about 20 GB of swap in use, and the run passed in 5,961 s (99
-minutes) and 191.6 CPU minutes. The suite without `test-top-abort_output`,
-`test-top-quiesce_passes` and `test-top-pop_end`, which add about 2 CPU
-minutes, took 113.6 CPU minutes on two cores of a less loaded machine
-(commit `575f30f`), so most of the extra CPU time is the contention. An
-idle two-core machine has not run this suite. `make ci` prints a line `ci part <name>: <wall> s wall,
-<user> s user, <sys> s sys` as each part ends, and every top-level test
-prints the same figures for itself. The parts of the checks overlap in
-time, so only their CPU times add up.
+The `.ci/run` of commit `c45fb7c`, whose RTL and tests are those of this
+tree, ran on a clean clone with an empty HOME and `CI=true`, pinned to two
+cores (`taskset -c 0,1`), while one or two layouts and some unit test runs
+used the other six cores, with no swap in use. It passed in 4,126 s (69
+minutes) and 137.1 CPU minutes, so it kept both of its cores busy. An idle
+two-core machine has not run this suite. `make ci` prints a line `ci part
+<name>: <wall> s wall, <user> s user, <sys> s sys` as each part ends, and
+every top-level test prints the same figures for itself. The parts of the
+checks overlap in time, so only their CPU times add up.
 
 | Part | Targets | Wall (s) | CPU (min) |
 | --- | --- | --- | --- |
-| Builds | `tb`, `tb-cs` and the instrumented RD testbench, `lint`, every unit testbench | 951 | 29.5 |
-| Top-level tests | every `test-top-*` | 4,992 | 95.7 |
-| of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 49.9 |
-| of which the short tests | the other 71 `test-top-*` | | 45.8 |
-| Planted-bug rows | `mutants` | 2,701 | 42.6 |
-| Unit tests | every `test-<unit>` and `test-model` | 601 | 10.0 |
-| Proofs | `formal`, 19 proofs | 534 | 9.0 |
-| Elaboration checks | `elab` | 272 | 4.6 |
-| Checks in all | the five parts above, sharing the cores | 4,993 | 161.9 |
-| Coverage report | `coverage-report` | 1 | 0.0 |
-| Whole run | `.ci/run`, installs included | 5,961 | 191.6 |
+| Builds | `tb`, `tb-cs` and the instrumented RD testbench, `lint`, every unit testbench | 614 | 20.4 |
+| Top-level tests | every `test-top-*` | 3,503 | 69.6 |
+| of which the long runs | `test-top-point2k` with `test-top-rate`, `test-top-random2k`, `test-top-cs_point2k`, `test-top-cs_random2k`, `test-top-sizes` | | 33.7 |
+| of which the short tests | the other 81 `test-top-*` | | 35.8 |
+| Planted-bug rows | `mutants` | 1,689 | 28.1 |
+| Unit tests | every `test-<unit>` and `test-model` | 504 | 8.4 |
+| Proofs | `formal`, 19 proofs | 467 | 7.8 |
+| Elaboration checks | `elab` | 156 | 2.7 |
+| Checks in all | the five parts above, sharing the cores | 3,506 | 116.6 |
+| Coverage report | `coverage-report` | 2 | 0.0 |
+| Whole run | `.ci/run`, installs included | 4,126 | 137.1 |
 
-The run is 21 minutes inside the 120-minute limit on a loaded machine and
-misses the half-hour aim. The eight-core `.ci/run` of commit `7137aed`,
-without those three tests, took 1,948 s beside two layouts.
+The run is 51 minutes inside the 120-minute limit and misses the half-hour
+aim.
 
 Three measures keep the suite's cost down. Every generated
 file of the top-level builds is compiled on its own (`--output-groups 0`),
@@ -270,7 +264,7 @@ The scene and end-to-end tests keep their sizes.
 ## Measured results
 
 Every figure below was printed by the make target named beside it. The
-rows of `make test` targets are from the `.ci/run` of commit `7e295fa`
+rows of `make test` targets are from the `.ci/run` of commit `c45fb7c`
 (see "CI time"), whose RTL is that of this tree. The rows of targets
 outside `make test` name their commit, and `test-top-large`,
 `test-top-collect` and `test-top-cs_collect` ran on commit `b7c61ef`, apart from the runs with idle digitizers in the two
@@ -321,7 +315,7 @@ RD build, top level:
 | `test-top-disable_pulse` | ENABLE falling after 100, 1 and 255 samples of a pulse | the cut pulse is a short pulse of the samples taken, equal to the C ingest model | |
 | `test-top-cut_geometry` | pulse 36 (N_r 1,024, 4 slots) cut after 126 samples, `CH0_CFG` written with N_r 256 two cycles after the first STATUS read that shows IDLE, then pulses after the next enable; 24 random rounds of cut points, waits and new geometries (N_r shorter, longer or kept, other slot counts and bases) | cut pulse padded to its own N_r in its own slot, status word at the old base, pulses after the enable in the new ring; whole ring and status areas and every W beat equal to the C ingest model (1,381 checks) | |
 | `test-top-enable_toggle` | `CH1_CTRL` written 0 and, in the next access, 1 while the channel pads a 4-sample pulse 10 with 3 samples of pulse 11 taken; 24 random rounds of short pulses, toggle points and gaps; 12 rounds with the input held by refused AW | pulse 11 ends after its 3 samples (PADDED, `SHORT`), the rest of its packet is discarded and pulse 20 taken as is; every round equal to the C ingest model (875 checks) | |
-| `test-top-cut_random` | 100 random trials on either channel: pulses short, exact or long, cut after the header, near N_r, before `tlast` or anywhere, while streaming or with the input or the memory stalled, ENABLE low for 1 to 400 cycles, a new geometry in half the trials (LOG2_NR 8 to 14, 4 to 64 slots, new bases) written 0 to 250 cycles after IDLE or without polling, the other channel streaming, overflows, and geometry writes while enabled | after every trial, every counter of both channels, both rings and status areas and every W beat equal to the model; CFG_REJECT for a write while enabled | |
+| `test-top-cut_random` | 100 random trials on either channel: pulses short, exact or long, cut after the header, near N_r, before `tlast` or anywhere, while streaming or with the input or the memory stalled, ENABLE low for up to 2,452 cycles, a new geometry in half the trials (LOG2_NR from 8 to the build's `LOG2_N`, 4 to 64 slots, new bases) written 0 to 250 cycles after IDLE or without polling, the other channel streaming, overflows, and geometry writes while enabled | after every trial, every counter of both channels, both rings and status areas and every W beat equal to the model; CFG_REJECT for a write while enabled (4,963 checks) | |
 | `test-top-write_meet` | ingest bursts of both channels and corner-turn bursts waiting in the same cycle, 2 of those cycles with a read error response arriving (AW held from the failing read's AR to its first R beat) | no pass burst taken while an ingest burst waited; READ_ERR record; channel 0 ring equal to the ingest model; channel 1 job bit-exact at every pass | |
 | `test-top-regs` | reset values and access types of the registers, byte strobes, write-one-to-clear, unmapped and unaligned addresses, a refused channel configuration, commands with nothing to act on, and an access in the first cycle after reset | as specified (203 checks) | |
 | `test-top-regmap` | every register of the interface specification through the APB port at its `sw/lip_regs.h` address, every field position, whole mask, shift macro and constant of the header against the specification's tables, and every word address up to 0x3FC (with a few beyond and the unaligned addresses inside each register) | addresses, field positions and masks, reset values (also against the reset values the header gives: its reset constants, BUILD from `LIP_BUILD_RD`/`LIP_BUILD_CS`, STATUS from `STATUS.IDLE`), write-only registers reading 0, write behaviour, and `pslverr` with read data 0 exactly on the unlisted addresses, as specified (2,307 checks, and 2,307 in `test-top-cs_regmap`) | |
@@ -360,12 +354,12 @@ CS build, top level:
 | `test-top-cs_update` | 512 x 512 CS job (scene centroid 2,900 Hz, 1.45 PRF) held after S1; firmware estimates the centroid from the job's Doppler centroid results with ambiguity number 1 and gives it to UPDATE, and the model makes the same estimate from its own sums | estimate 2,906.4 Hz; bit-exact at T, S1, S2 and S3; SQNR 133.72 dB | |
 | `test-top-cs_ingest` | both channels into CS rings with gaps, duplicates, stalls, a short and a long pulse, P0 of 5,942 and an overflow inside a four-pulse block | rings, status words and every counter equal to the model | |
 | `test-top-cs_write_error` | SLVERR on one ring block beat, one status beat and one cell pair over three groups of channel 1, while a 256 x 256 channel 0 CS job runs | channel 1 ring, status words and counters equal to the model (5 write errors, WRERR1 only); channel 0 job bit-exact; the channel 1 job that reads the segment counts the 20 flagged slots | |
-| `test-top-cs_reset` | block and memory reset during S1, then QUIESCE and a block reset during S2 (60 and 33 reads in flight when the pass was reached), each with channel 1 inside a pulse group | APB access and stream beat taken in the first cycle; open group lost and counters cleared as in the model; channel 1 ring exact before and after it resumes; the channel 0 job after each reset bit-exact | |
+| `test-top-cs_reset` | block and memory reset during S1, then QUIESCE and a block reset during S2 (51 and 33 reads in flight when the pass was reached), each with channel 1 inside a pulse group | APB access and stream beat taken in the first cycle; open group lost and counters cleared as in the model; channel 1 ring exact before and after it resumes; the channel 0 job after each reset bit-exact | |
 | `test-top-cs_reset_counters` | the one-cycle reset of `test-top-reset_counters` on CS rings, with DUPLICATES, SHORT and LONG non-zero as well and an open pulse group on each channel whose slots hold earlier pulses | as in the RD build, against the C ingest model; the slots under the open groups keep their bytes and status records | |
 | `test-top-cs_disable` | channel 1 disabled in four places inside pulse groups (lanes 1 and 3 cut mid-pulse, lane 0 cut after its header, between pulses), then a gap fill and a resynchronization to counts past the ring | ring, status words and counters equal to the model after each step; channel 0 CS job beside it bit-exact | |
 | `test-top-cs_cut_geometry` | pulse 36 (lane 0, N_r 512, 4 slots) cut after 114 samples, ring and status bases moved (status base 0xFF_FC00_0000) two cycles after STATUS shows IDLE; 24 random rounds as in `test-top-cut_geometry` | the cut pulse's group write and status beat at the old bases and slot count; ring and status areas and every W beat equal to the model (1,381 checks) | |
 | `test-top-cs_enable_toggle` | the input of `test-top-enable_toggle` (the CS channel keeps taking beats while it pads, so pulse 11 keeps the samples taken before the fall), and the rounds with the input held by refused AW | every round equal to the model (874 checks) | |
-| `test-top-cs_cut_random` | 30 trials of `test-top-cut_random` on CS rings | as in the RD build | |
+| `test-top-cs_cut_random` | 30 trials of `test-top-cut_random` on CS rings | as in the RD build (1,496 checks) | |
 | `test-top-cs_abort_passes` | ABORT0 in T, S1, S2 and S3, each with a channel 1 CS job queued behind | every channel 0 job aborted; every channel 1 job bit-exact | |
 | `test-top-cs_stop_power` | as `test-top-stop_power`, stopped in S3 | as in the RD build | |
 | `test-top-cs_submit_group` | channel 1 job submitted while lane 2 of the group holding its last pulse (lane 1) is arriving, the group's lane 3 held back until the job ends | the job runs to its end with a clean record, so the group was written early; ring, status words and counters equal to the model after lane 3 | |
@@ -374,7 +368,7 @@ CS build, top level:
 | `test-top-cs_abort` | ABORT0 in S1 while channel 1 streams in, then a read error in S2 of the next job | 129 reads in flight at the abort; channel 1 ring exact; READ_ERR record with the burst address; the job behind it bit-exact | at least 128 reads in flight |
 | `test-top-cs_update_start`, `test-top-cs_release_raw_end`, `test-top-cs_enable_edge`, `test-top-cs_regmap`, `test-top-cs_job_end` | the meeting points above in the CS build (UPDATE around the starts of S2 and S3) | as in the RD build, `test-top-cs_job_end` included | |
 | `test-top-cs_nine_records`, `test-top-cs_record_full`, `test-top-cs_submit_empty`, `test-top-cs_abort_load`, `test-top-cs_abort_queue`, `test-top-cs_copy_wait`, `test-top-cs_reset_copy` | the job-queue tests above in the CS build | as in the RD build (154, 94, 108, 472, 242, 46 and 40 checks; `test-top-cs_abort_queue` hit every aimed cycle in 7 tries) | |
-| `test-top-cs_update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after the load grant of S3, each followed at once by staging writes for another job; the tries aimed at the grant cycle run S2 on memory timing restarted from one seed | each pass on the set the cut-off rule gives, output pass equal to the model; the grant cycle hit on the second try aimed at it, after one 13 cycles early (113 checks) | |
+| `test-top-cs_update_grant` | UPDATE of `AZ_START` one cycle before, in and one cycle after the load grant of S3, each followed at once by staging writes for another job; the tries aimed at the grant cycle run S2 on memory timing restarted from one seed | each pass on the set the cut-off rule gives, output pass equal to the model; the grant cycle hit on the second try aimed at it, after one 20 cycles early (113 checks) | |
 | `test-top-cs_mode` | RD submission on the CS build, then a CS job | RD rejected with MODE_ABSENT; CS image bit-exact | |
 | `test-top-cs_pass_write_error` | as `test-top-pass_write_error`, with the auxiliary buffer in S1 and the work buffer in S2 | as in the RD build (65 checks) | |
 | `test-top-cs_flagged_slots` | as `test-top-flagged_slots`, the write error on one block beat of a four-pulse group | as in the RD build, DONE_SLOT_BAD 120 (39 checks) | |
@@ -407,7 +401,7 @@ Units and model:
 | `test-model` | float64 RD model against NumPy's own chain with its own interpolation, shifts up to 12.01 cells | relative error at most 7.9e-16 at every pass | |
 | `test-model` | L-band point target with 12.01 cells of migration, NumPy chain without and with RCMC | azimuth PSLR -17.89 and -32.71 dB, ISLR -17.56 and -27.87 dB | |
 | `test-model` | CS float64 image against the NumPy chain with its own phases, two scenes | 191.9 and 173.6 dB | |
-| `test-top-point2k`, `test-top-cs_point2k`, `test-top-random2k` | simulation speed in the two-core `.ci/run` beside three layouts | 15,288, 13,966 and 13,308 cycles per second | |
+| `test-top-point2k`, `test-top-cs_point2k`, `test-top-random2k` | simulation speed in the two-core `.ci/run` beside one or two layouts | 26,978, 22,015 and 23,851 cycles per second | |
 
 The RD point and random scenes use an L-band geometry with real migration:
 0.24 m wavelength, 450 km to the first cell, 7,500 m/s, a PRF of 1,000 Hz and
@@ -513,10 +507,9 @@ M46, M53 and M54, which left the table with their lines (M30 and M54 when the tw
 `lip_spmul` became one module, see `dv/mutants/README.rst`). M15 and M48 are proved equivalent by eqy
 (`make eqy-M15` and `make eqy-M48`, not part of CI), and M17 and M38 are
 waived as equivalent, with the reasons in `dv/mutants/eqy/README.rst`.
-Every other row is killed by its test. M57 to M60 were each run alone with
-`make mutant-M57` and so on and killed by `lip_seq_chk` and `lip_csr_chk`
-assertions. M61 and M62 were run alone in the same way and killed by failed
-checks of `test-ingest`.
+Every other row is killed by its test in the `.ci/run` of commit
+`c45fb7c`, M57 to M60 by `lip_seq_chk` and `lip_csr_chk` assertions and M61
+and M62 by failed checks of `test-ingest`.
 
 Formal proofs (`make formal`, details in `doc/formal.rst`): 19 proofs, each
 printed with its kind. Unbounded: the FIFO (flops and RAM) and skid buffer,
@@ -542,8 +535,8 @@ F27, the memory-port rows, were all caught in a run with F12 and F13.
 Coverage (`make coverage`, in CI, `doc/verification.rst`): with the
 exclusion rows of `dv/coverage/exclusions.tsv`, `make COVERAGE=1
 coverage-report` on the data of CI's instrumented simulations (every unit
-test and `test-top-cov-abort_reads`) printed 4,351 of 4,351 lines, 1,753
-of 1,753 branches and 99 of 99 cover points.
+test and `test-top-cov-abort_reads`) printed 4,368 of 4,368 lines, 1,761
+of 1,761 branches and 99 of 99 cover points.
 
 ## Known issues
 
@@ -600,12 +593,9 @@ is not a release.
   variable of a signed typedef inside a cast, so the RTL avoids that form
   (the wide adder of `lip_phgen_cs_seed` zero-extends by concatenation),
   see "Gate-level results" in `doc/physical.rst`.
-- CI time. The two-core run of this tree's checks took 3,960 s (66
-  minutes) beside other work and ended in a failure that the next commit
-  fixed (see "CI time"), so no two-core `.ci/run` of the final tree has
-  passed. It is inside the 120-minute limit but misses the half-hour aim,
-  which the eight-core run (1,948 s on a shared machine) also misses by 2
-  minutes.
+- CI time. The two-core `.ci/run` of this tree took 69 minutes on a
+  shared machine (see "CI time"). It is inside the 120-minute limit but
+  misses the half-hour aim.
 - Coverage. Four rows of `dv/coverage/exclusions.tsv` stand for lines that
   do run but that Verilator 5.052 counts as zero, because they return from
   a function inside a `case` arm or an `if` (`next_pass` of `lip_seq`, lines
