@@ -462,7 +462,7 @@ to a 20 ps margin; details, the hold buffers and the units not laid out in
 row's RTL, "both" for a part that the two builds share unchanged:
 
 | `PNR_UNIT` | Build | `LOG2_N` | Cells | Hold buffers | Macros | Setup WC, BC | Hold WC, BC | Router violations | Wall time | Peak memory | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `route` | RD | (none) | 4,143 | 0 | 0 | +880.1, +1,016.9 ps | +100.2, +54.4 ps | 0 | 30 min | 4.6 GB | passed |
 | `route_cs` | CS | (none) | 4,150 | 0 | 0 | +851.0, +997.6 ps | +101.9, +53.2 ps | 0 | 14 min | 4.6 GB | passed |
 | `out_pack` | both | (none) | 4,293 | 0 | 0 | +529.5 ps, +856.7 ps | +86.2 ps, +50.0 ps | 0 | 31 min | 1.9 GB | passed |
