@@ -1636,7 +1636,7 @@ Cell counts are from the flow's own synthesis step
   the CS ring walk), which ``ct`` leaves out. Going by ``ct`` (19.6 GB,
   175 minutes), it needs about 20 GB for three hours with no other layout
   beside it. ``seq_cs`` differs from ``seq`` only in the job mode that its
-  SUBMIT check accepts. Neither has been run.
+  SUBMIT check accepts. Neither has a finished layout.
 * ``phgen_sincos`` (78,092 cells) and ``phgen_cs_lane`` (94,208 cells) are
   above the 60,000 cells that a layout part may have, so each must be split
   (the sine tables apart from the recurrence and rotation) before it is

@@ -547,7 +547,7 @@ is not a release.
 - Layout. Every unit and part in the layout table has a passing layout
   under the one `config.mk` and `constraint.sdc`, each in the build its
   Build column names. The CS builds of `ct` and `seq` (`ct_cs`, 47,695
-  cells, and `seq_cs`, 35,477 cells) have not been run. `ct_cs` holds the CS passes of the corner
+  cells, and `seq_cs`, 35,477 cells) have no finished layout. `ct_cs` holds the CS passes of the corner
   turn, which the RD `ct` leaves out, and going by `ct` (19.6 GB, 175
   minutes) it needs about 20 GB for three hours with no other layout beside
   it. `seq_cs` differs from `seq` only in the job mode that its SUBMIT
