@@ -229,22 +229,12 @@ task wait_packet(int channel, logic [31:0] count, int samples, int timeout, outp
   end
 endtask
 
-// Wait until the digitizer is drained and the block has finished the model's
-// last count, then compare counters, rings, preset areas and the W beats
-// since the previous settle with the model
-task settle_compare(int channel, string what);
-  bit ok;
+// Preset areas and every W beat since the last call against the bytes the
+// model wrote, then both forgotten
+task memory_compare(string what, bit beats_required);
   longint bad;
   int stray;
   int beats;
-  while (!digitizer_idle(channel)) wait_cycles(16);
-  wait_cycles(16);
-  replay(channel);
-  wait_ingest(channel, 32'(model_stat(channel, "LAST_COUNT")), 100_000, ok);
-  replay(channel);
-  if (Build == 0) stats_compare(channel, what);
-  else cs_ingest_check(channel, what);
-
   foreach (area_base[i]) begin
     bad = Build == 0 ? tb_ingest_compare_area(area_base[i], area_bytes[i]) :
         tb_cs_ingest_compare_area(area_base[i], area_bytes[i]);
@@ -278,6 +268,27 @@ task settle_compare(int channel, string what);
         );
     end
   end
+  if (beats_required) check(beats != 0, $sformatf("%s: W beats seen", what));
+  check(stray == 0, $sformatf(
+        "%s: %0d of %0d W beats outside the bytes the model wrote", what, stray, beats));
+  mem.write_log.delete();
+  if (Build == 0) tb_ingest_forget();
+  else tb_cs_ingest_forget();
+endtask
+
+// Wait until the digitizer is drained and the block has finished the model's
+// last count, then compare counters, rings, preset areas and the W beats
+// since the previous settle with the model
+task settle_compare(int channel, string what);
+  bit ok;
+  while (!digitizer_idle(channel)) wait_cycles(16);
+  wait_cycles(16);
+  replay(channel);
+  wait_ingest(channel, 32'(model_stat(channel, "LAST_COUNT")), 100_000, ok);
+  replay(channel);
+  if (Build == 0) stats_compare(channel, what);
+  else cs_ingest_check(channel, what);
+
   // With +cut_debug the W beats are listed as runs of consecutive beats
   if ($test$plusargs("cut_debug")) begin
     longint run_start;
@@ -298,12 +309,7 @@ task settle_compare(int channel, string what);
     if (run_beats != 0)
       $display("  W run at 0x%010h, %0d beats from cycle %0d", run_start, run_beats, run_cycle);
   end
-  check(beats != 0, $sformatf("%s: W beats seen", what));
-  check(stray == 0, $sformatf(
-        "%s: %0d of %0d W beats outside the bytes the model wrote", what, stray, beats));
-  mem.write_log.delete();
-  if (Build == 0) tb_ingest_forget();
-  else tb_cs_ingest_forget();
+  memory_compare(what, 1);
 endtask
 
 task channel_start(int channel, tb_geometry_t geometry);

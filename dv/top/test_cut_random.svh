@@ -162,8 +162,6 @@ endtask
 // every W beat against the model
 task random_settle(string what);
   bit ok;
-  longint bad;
-  int stray;
   for (int channel = 0; channel < 2; channel++)
     while (!digitizer_idle(channel)) wait_cycles(16);
   wait_cycles(16);
@@ -178,44 +176,7 @@ task random_settle(string what);
     else cs_ingest_check(channel, what);
   end
 
-  foreach (area_base[i]) begin
-    bad = Build == 0 ? tb_ingest_compare_area(area_base[i], area_bytes[i]) :
-        tb_cs_ingest_compare_area(area_base[i], area_bytes[i]);
-    check(bad == 0, $sformatf(
-          "%s: %0d words differ from the model in 0x%010h + 0x%0h",
-          what,
-          bad,
-          area_base[i],
-          area_bytes[i]
-          ));
-  end
-
-  stray = 0;
-  foreach (mem.write_log[i]) begin
-    logic [31:0] written;
-    tb_write_beat_t beat;
-    beat = mem.write_log[i];
-    written = Build == 0 ? tb_ingest_written(beat.address) : tb_cs_ingest_written(beat.address);
-    if (written == 0 || (beat.strobe & ~written) != 0) begin
-      stray++;
-      if (stray <= 4)
-        $display(
-            "FAIL %s: W beat at 0x%010h (ID %0d, cycle %0d) strobes 0x%08h, model wrote 0x%08h",
-            what,
-            beat.address,
-            beat.id,
-            beat.cycle,
-            beat.strobe,
-            written
-        );
-    end
-  end
-  check(stray == 0, $sformatf(
-        "%s: %0d of %0d W beats outside the bytes the model wrote", what, stray,
-        mem.write_log.size()));
-  mem.write_log.delete();
-  if (Build == 0) tb_ingest_forget();
-  else tb_cs_ingest_forget();
+  memory_compare(what, 0);
 endtask
 
 // A geometry write while ENABLE is 1 is ignored and raises CFG_REJECT
